@@ -1,0 +1,569 @@
+==============================================
+Evora-NMP Interface Specification
+==============================================
+
+.. contents::
+   :depth: 2
+
+1. Design
+=========
+
+Evora-NMP gathers INT4 embedding rows from engine-private LPDDR-class memory
+and pools them into FP16 vectors. The host posts jobs in a descriptor ring in
+host memory. Each job names a table, an offsets array, an index array, an
+optional weight array and an output buffer. The engine reads the indices over
+its AXI4 master, maps every row to a channel, bank, row and column, reads the
+row record out of order, restores index order in the reorder buffer,
+dequantizes and accumulates it, and writes one FP16 vector per bag and one
+completion record per job back to host memory. Tables are written into engine
+memory through an AXI4 slave window.
+
+The whole engine runs on one clock (``i_clk``, 400 MHz) with one synchronous
+active-low reset (``i_rst_n``). The device command clock runs at twice the
+engine clock, so the PHY interface carries two command slots per engine cycle
+and every timing value is given in device clocks (tCK = 1.25 ns).
+
+2. Build parameters
+===================
+
+The top module ``evn_top`` takes the parameters below.
+
+============== ========= ================ =========================================
+Parameter      Default   Tested values    Meaning
+============== ========= ================ =========================================
+NUM_CHANNELS   4         1, 2, 4          memory channels
+NUM_BANKS      16        8, 16            banks per channel, always four bank groups
+RQ_DEPTH       64        16, 32, 64       read-queue entries (pieces) per channel
+WQ_DEPTH       64        16, 32, 64       write-queue entries (bursts) per channel
+ROB_KBYTES     32        8, 32            reorder-buffer capacity in KB
+DIM_LIMIT      512       512              largest table dimension D
+============== ========= ================ =========================================
+
+The reorder buffer holds ``ROB_KBYTES * 32`` lines of 32 bytes, split evenly
+into one partition per channel.
+
+3. Ports
+========
+
+3.1 Clock, reset and interrupt
+------------------------------
+
+The clock and reset ports are listed below.
+
+============ ===== ==========================================================
+Port         Dir   Description
+============ ===== ==========================================================
+i_clk        in    engine clock, 400 MHz
+i_rst_n      in    synchronous reset, active low
+o_irq        out   level interrupt, OR of INT_STATUS and INT_ENABLE
+============ ===== ==========================================================
+
+3.2 AXI4-Lite register slave
+----------------------------
+
+The register port ``i_s_axil_*``/``o_s_axil_*`` is AXI4-Lite with a 16-bit
+address and 32-bit data. Only aligned 32-bit accesses are defined. WSTRB is
+ignored, so every write sets all four bytes. Writes to read-only or unmapped
+offsets are ignored and reads of unmapped offsets return zero, both with OKAY.
+AWPROT and ARPROT are not present.
+
+3.3 AXI4 host master
+--------------------
+
+The host master ``o_m_axi_*``/``i_m_axi_*`` has a 64-bit address, 256-bit
+data and 4-bit IDs. Every burst is INCR with AWSIZE and ARSIZE of 5 (32
+bytes), and no burst crosses a 4 KB boundary. Reads carry descriptors,
+offsets, indices and weights. Writes carry pooled vectors and completion
+records. Read data may return out of order between IDs. The master accepts any
+amount of backpressure on every channel and any response code on every beat.
+
+3.4 AXI4 table load window
+--------------------------
+
+The window ``i_s_axi_*``/``o_s_axi_*`` is an AXI4 slave with a 34-bit
+address, 256-bit data and 4-bit IDs onto engine memory. Window address bits
+above the build's memory size are ignored.
+
+* A write must be INCR with AWSIZE of 5. WSTRB is the byte mask of each beat,
+  so a partial beat updates only the strobed bytes of its 32-byte burst. The
+  address is aligned down to 32 bytes.
+* The write response is sent only after every beat of the write is in a
+  channel write queue. Responses are in AWID order of acceptance.
+* A write with another burst type or size, and every write that arrives
+  before the init sequence has completed, is consumed and answered with
+  SLVERR without touching memory.
+* Every read is answered with SLVERR, ARLEN + 1 beats of zero data and RLAST
+  on the last beat, without touching memory.
+
+3.5 Decoded PHY
+---------------
+
+Each channel has one decoded PHY interface. The two command slots of an engine
+cycle are two device clocks. Slot 0 is the earlier one. A command in slot
+``s`` of engine cycle ``n`` is at device clock ``2n + s``.
+
+==================== ===== ===============================================================
+Port (per channel)   Dir   Description
+==================== ===== ===============================================================
+o_phy_cmd_valid[2]   out   slot holds a command
+o_phy_cmd[2]         out   ``phy_cmd_t``: cmd, bg, ba, row, col, ap, tag
+o_phy_wr_valid       out   write data for the WR issued in the previous engine cycle
+o_phy_wr_data        out   256-bit burst data, byte 0 in bits 7:0
+o_phy_wr_mask        out   32 byte enables, 1 writes the byte
+i_phy_rd_valid       in    read data return
+i_phy_rd_tag         in    tag of the RD that this data answers
+i_phy_rd_data        in    256-bit burst data
+==================== ===== ===============================================================
+
+Command codes are ``cmd_e`` in ``evn_pkg``: NOP, ACT, RD, WR, PRE, PREAB,
+REFAB, REFPB, SRE, SRX, PDE, PDX, MRW and RESET. ACT carries bg, ba and row.
+RD and WR carry bg, ba, col (burst within the 2 KB page) and ap (auto
+precharge). RD also carries a 10-bit tag. PRE and REFPB carry bg and ba. MRW
+carries its mode register address in row bits 15:8 and its operand in row bits
+7:0. At most one RD or WR is issued per engine cycle. The device returns read
+data in RD order, each burst in one engine cycle, with its tag, after a latency
+that the engine does not depend on.
+
+4. Registers
+============
+
+4.1 Register map
+----------------
+
+All registers are 32 bits. Fields not listed read as zero. W1P bits act once
+when written with 1 and read as zero. The register map is listed below.
+
+=========== ================= ====== ===========================================================
+Offset      Name              Access Fields
+=========== ================= ====== ===========================================================
+0x0000      ID                RO     0x45564E31
+0x0004      VERSION           RO     0x00010000
+0x0008      CTRL              RW     0 ENABLE, 1 INIT_START (W1P), 2 ABORT (W1P), 3 CLEAR (W1P)
+0x000C      STATUS            RO     0 INIT_DONE, 1 BUSY, 2 HALTED, 3 ABORTING
+0x0010      INT_STATUS        W1C    0 JOB_DONE, 1 RING_ERROR, 2 DRAM_ERROR
+0x0014      INT_ENABLE        RW     same bits as INT_STATUS
+0x0018      ERROR             W1C    0 DESC_READ, 1 CQ_WRITE, 2 TAG, 3 LAG
+0x001C      BUILD             RO     7:0 channels, 15:8 banks, 23:16 queue depth, 31:24 ROB KB
+0x0020      RING_BASE_LO      RW     ring base bits 31:6 (bits 5:0 read as zero)
+0x0024      RING_BASE_HI      RW     ring base bits 63:32
+0x0028      RING_SIZE         RW     15:0 entries, 1 to 65,535
+0x002C      RING_HEAD         RO     15:0 next entry the engine fetches
+0x0030      RING_TAIL         RW     15:0 entry after the last one posted
+0x0040      CQ_BASE_LO        RW     completion queue base bits 31:5
+0x0044      CQ_BASE_HI        RW     completion queue base bits 63:32
+0x0048      CQ_SIZE           RW     15:0 entries, 1 to 65,535
+0x004C      CQ_HEAD           RW     15:0 next entry the host reads
+0x0050      CQ_TAIL           RO     15:0 next entry the engine writes
+0x0100      MASK_CH0..1       RW     16:0 row-bit mask of channel bits 0 and 1 (0x0100, 0x0104)
+0x0108      MASK_BG0..1       RW     16:0 row-bit mask of bank-group bits 0 and 1
+0x0110      MASK_BA0..1       RW     16:0 row-bit mask of bank bits 0 and 1
+0x0200      REF_CTRL          RW     0 enable, 2:1 mode, 7:4 postpone, 11:8 pull-in,
+                                     16:12 fallback threshold, 24 self-refresh request
+0x0204      REF_IDLE          RW     15:0 power-down idle cycles, 31:16 self-refresh idle cycles
+0x0208      SCHED_AGE         RW     15:0 age cap in engine cycles
+0x020C      SCHED_WMARK       RW     6:0 high watermark, 14:8 low watermark
+0x0400+4i   TIMING[i]         RW     15:0 value in tCK, ``timing_e`` order
+0x0800+8i   INIT[i] word 0    RW     3:0 cmd, 5:4 bg, 7:6 ba, 13:8 col, 31:16 delay in tCK
+0x0804+8i   INIT[i] word 1    RW     16:0 row
+0x0900      INIT_LEN          RW     5:0 entries, 0 to 32
+0x1000+16t  TABLE[t].BASE_LO  RW     table base bits 31:5 in engine memory
+0x1004+16t  TABLE[t].BASE_HI  RW     1:0 table base bits 33:32
+0x1008+16t  TABLE[t].ROWS     RW     row count
+0x100C+16t  TABLE[t].GEOM     RW     9:0 D, 25:16 stride in 32-byte units
+0x2000      CYCLES_LO, _HI    RO     64-bit cycle count since CLEAR or reset
+0x2100+256c CHAN[c] counters  RO     +0x00 bursts, +0x04 postponed, +0x08 forced, +0x0C REFab,
+                                     +0x10 REFpb, +0x14 tag errors, +0x40+4b max owed of bank b
+=========== ================= ====== ===========================================================
+
+4.2 Reset values
+----------------
+
+Every register resets to zero except those below. The timing table resets to
+the device of section 7.3, so a test can skip programming it.
+
+================== ==================================================================
+Register           Reset value
+================== ==================================================================
+REF_CTRL           enable 1, all-bank mode, postpone 8, pull-in 8, fallback 4
+REF_IDLE           0 (power-down and self-refresh on idle are off)
+SCHED_AGE          256
+SCHED_WMARK        high 48, low 16
+TIMING             section 7.3
+================== ==================================================================
+
+5. Data formats
+===============
+
+5.1 Table descriptor
+--------------------
+
+A table descriptor is four registers (section 4.1). D is 32 to 512 in steps
+of 32. The stride is in 32-byte units and must be at least the record's burst
+count ``ceil((4 + D/2) / 32)``. A table whose fields break these rules, or
+whose row count is zero, gives a descriptor error to every job that names it.
+
+5.2 Job descriptor
+------------------
+
+A ring entry is 64 bytes, little endian, at ``RING_BASE + 64 * entry``.
+
+======== ====== ==================================================================
+Bytes    Name   Description
+======== ====== ==================================================================
+0-3      CTRL   5:0 table id, 8 weighted, 9 abort policy (0 skip, 1 abort), 10 fence
+4-7      BAGS   number of bags
+8-15     OFFS   offsets array address, 4-byte aligned, BAGS + 1 entries of 32 bits
+16-23    IDX    index array address, 4-byte aligned, 32-bit indices
+24-31    WGT    weight array address, 2-byte aligned, one FP16 per index position
+32-39    OUT    output address, 32-byte aligned
+40-43    TAG    job tag, returned in the completion record
+44-63    --     reserved, ignored
+======== ====== ==================================================================
+
+Bag ``b`` holds index positions ``OFFS[b]`` to ``OFFS[b+1] - 1``. The weight
+of position ``p`` is ``WGT[p]`` in weighted mode and 1.0 otherwise. The pooled
+vector of bag ``b`` is written as D FP16 values at ``OUT + 2 * D * b``.
+
+A descriptor error is reported, with nothing written, when the table id
+names an invalid table (5.1) or when an address is misaligned. A job with
+zero bags completes at once with status OK.
+
+5.3 Completion record
+---------------------
+
+A completion record is 32 bytes at ``CQ_BASE + 32 * entry``.
+
+======== ============ =================================================================
+Bytes    Name         Description
+======== ============ =================================================================
+0-3      STATUS       3:0 status code, 8 skipped indices present, 9 vector write error
+4-7      TAG          job tag from the descriptor
+8-11     BAGS         number of bags written, always a prefix 0 to BAGS - 1
+12-15    FIRST_SKIP   position of the first skipped index, 0xFFFFFFFF if none
+16-19    SKIPS        number of skipped indices
+20-23    ABORT_POS    position of the failing index or bag (below), 0xFFFFFFFF if none
+24-27    RING_INDEX   ring entry of the job
+28-31    --           zero
+======== ============ =================================================================
+
+Status codes are listed below.
+
+==== =============== ==========================================================
+Code Name            Meaning and ABORT_POS
+==== =============== ==========================================================
+0    OK              every bag written
+1    ABORT_INDEX     out-of-range index under the abort policy, index position
+2    ABORT_READ      error response on an offset, index or weight read; the
+                     first index position (or bag, for an offset) it covers
+3    ABORT_BAG       decreasing offset or a bag over 65,535 indices, bag number
+4    DESC_ERROR      bad descriptor, nothing written, ABORT_POS 0xFFFFFFFF
+5    HOST_ABORT      ended by CTRL.ABORT, ABORT_POS 0xFFFFFFFF
+==== =============== ==========================================================
+
+5.4 Row record
+--------------
+
+A row record holds the FP16 scale ``s`` in bytes 0 and 1, the FP16 bias ``b``
+in bytes 2 and 3, and D unsigned 4-bit values from byte 4. Element 2i is the
+low nibble and element 2i+1 the high nibble of byte 4 + i. The record of row
+``r`` starts at burst address ``base + r * stride`` and takes
+``ceil((4 + D/2) / 32)`` bursts. Padding is never read.
+
+6. Arithmetic
+=============
+
+For a row with weight ``w`` (1.0 in plain-sum mode) the engine forms
+``a = w * s`` and ``c = w * b`` in FP32, where both are exact. Each element
+contributes ``t = a * q + c``. Terms are added with no rounding into a
+fixed-point accumulator with its least significant bit at 2^-48 and enough
+integer bits for 65,535 terms. At the end of the bag the exact sum is rounded
+once to FP16, round to nearest even, with subnormal results and overflow to
+infinity. An exact zero gives +0.0, so an empty bag gives +0.0 in every
+element.
+
+Special values follow IEEE rules through per-element flags. A term is NaN
+when ``s``, ``b`` or ``w`` is NaN, when ``a`` is infinite and ``q`` is 0, or
+when an infinite ``a * q`` meets an infinite ``c`` of the other sign. An
+element whose terms include a NaN, or infinities of both signs, is the
+canonical quiet NaN 0x7E00. Otherwise an element with infinite terms of one
+sign is that infinity. Because nothing is rounded before the end, the result
+does not depend on row order or on how rows are split between the pipes.
+
+7. Memory channel
+=================
+
+7.1 Address map
+---------------
+
+A device address is a 32-byte burst address. Its fields from the least
+significant bit are column (6 bits), channel (log2 NUM_CHANNELS), bank group
+(2), bank within group (log2 of NUM_BANKS / 4) and row (17). Each channel,
+bank-group and bank bit is XORed with the parity of the row bits selected by
+its own mask register. Bits of a field that the build does not have are
+ignored. The window and the gather path use the same mapping.
+
+A record that crosses a 2 KB page is split into two pieces, each one channel,
+bank and row with consecutive columns. The first piece ends at column 63, and
+the second starts at column 0 of the next burst address.
+
+7.2 Scheduling rules
+--------------------
+
+Every access to one DRAM row is performed in the order in which the channel
+accepted it. A read piece is never split by a write that was accepted after
+it, and a read piece accepted after a write to its row returns the written
+data. Accesses to different rows may be performed in any order.
+
+Write drain starts when the write queue reaches the high watermark and then
+ends at the low watermark. A drain also starts when the read queue is empty,
+when a queued read waits on an older write to its row, or when a fenced job is
+waiting, and then runs until that condition has cleared, whatever the count.
+
+A bank that the refresh manager forces, or that holds a read older than the
+age cap for another row, completes only the piece in progress. Every other
+column command to that bank is held until it has been precharged.
+
+7.3 Timing parameters
+---------------------
+
+Each timing value is the minimum number of device clocks between the two
+commands named, both counted at their slots. The reset values are the test
+device, with a page miss (tRP + tRCD + read latency) near 50 ns.
+
+========= ======== ===================================================== =======
+Index     Name     From, to                                              Reset
+========= ======== ===================================================== =======
+0         tRCD     ACT to RD or WR, same bank                            15
+1         tRP      PRE to ACT or REFPB, same bank                        15
+2         tRAS     ACT to PRE, same bank                                 34
+3         tRC      ACT to ACT, same bank                                 48
+4         tRTP     RD to PRE, same bank (also RD with ap to the next ACT
+                   counts tRTP + tRP)                                    6
+5         tWR      WR to PRE, same bank (WR with ap likewise)            28
+6         tRRD     ACT or REFPB to ACT or REFPB, any two banks           4
+7         tFAW     window holding at most four ACT or REFPB              20
+8         tCCD_S   RD to RD or WR to WR, different bank groups           2
+9         tCCD_L   RD to RD or WR to WR, same bank group                 4
+10        tWTR_S   WR to RD, different bank groups                       10
+11        tWTR_L   WR to RD, same bank group                             16
+12        tRTW     RD to WR, any bank                                    8
+13        tRFCab   REFAB to any command but NOP                          280
+14        tRFCpb   REFPB to ACT or REFPB, same bank                      140
+15        tpbR2pbR REFPB to REFPB, different banks                       72
+16        tRPab    PREAB to ACT, REFAB or REFPB                          17
+17        tXP      PDX to any command                                    6
+18        tXSR     SRX to any command                                    288
+19        tCKE     PDE to PDX                                            6
+20        tSR      SRE to SRX                                            12
+21        tMRW     MRW to any command                                    8
+22        tREFI    all-bank refresh interval                             3120
+========= ======== ===================================================== =======
+
+A command to a bank in refresh, in power-down or in self-refresh, other than
+the exit command, is illegal. ACT needs the bank closed, RD, WR and PRE need
+it open (PRE to a closed bank is illegal), and REFPB and REFAB need the bank,
+or every bank, closed.
+
+7.4 Refresh
+-----------
+
+Every bank has a ledger of owed refreshes. A bank accrues one owed refresh per
+tREFI. In per-bank modes the accrual of bank ``k`` is staggered to
+``k * tREFI / NUM_BANKS`` into the interval. In all-bank mode every bank
+accrues at the same time, so one REFAB per tREFI keeps the ledger level. A
+REFPB pays one for its bank and a REFAB pays one for every bank. The owed count
+rises to at most the postpone limit and falls to at least minus the pull-in
+limit, both 0 to 8, and saturates at that floor. When a bank reaches the
+postpone limit its refresh is forced. It is blocked for new activates, closed
+once its piece in progress ends, and refreshed before any other command.
+
+The device checks refresh lag independently of the ledger. From the end of
+the init sequence, each bank's debt rises by one at every tREFI boundary and
+falls by one for each refresh that covers it, to at least -8. A debt above 8
+is a missed deadline.
+
+Self-refresh and power-down follow the rules below. Each self-refresh exit adds
+one owed refresh to every bank, because the device's own refresh timer is not
+visible and a short stay may hold no refresh. Entry is allowed only when every
+bank owes at most the postpone limit minus two and no forced refresh is
+pending. Power-down is left as soon as any bank owes the postpone limit minus
+one.
+
+7.5 Init sequence
+-----------------
+
+Writing CTRL.INIT_START runs the INIT_LEN entries of the init table on every
+channel, in order, in slot 0. Each entry's command is issued and the next one
+waits its delay in tCK. STATUS.INIT_DONE is set when every channel has
+finished. No ACT, RD, WR or refresh is issued before that, and the refresh
+ledger starts at zero owed when the sequence ends.
+
+8. Jobs, ordering and errors
+============================
+
+8.1 Normal operation
+--------------------
+
+While CTRL.ENABLE is set the engine fetches ring entries from RING_HEAD up to
+RING_TAIL. Up to four jobs are in flight. Jobs complete in ring order, and
+each completion record is written at CQ_TAIL only after every vector write of
+its job has its response. The engine never writes a completion record into an
+entry the host has not consumed, so it waits while
+``(CQ_TAIL + 1) mod CQ_SIZE == CQ_HEAD``. INT_STATUS.JOB_DONE is set after the
+record's write response.
+
+8.2 Outcomes where requests meet
+--------------------------------
+
+The outcomes below hold wherever two requests meet on one address or
+resource.
+
+* Row updates against gathers. A gather row read and a window write of the
+  same DRAM row are performed in the order in which the channel accepted them.
+  A row record that lies in one DRAM row is read either wholly before or
+  wholly after any one write burst to it. Which of two racing requests is
+  accepted first is not defined. Software that needs a gather to see a
+  whole update uses the fence.
+* The fence. A job with the fence bit enqueues no row until every window
+  burst accepted before the job was dispatched has been issued to DRAM. A
+  window write whose response was sent before the descriptor was fetched is
+  therefore visible to the job.
+* Two window writes to one burst. They are performed in acceptance order,
+  and the later one wins the bytes both strobe.
+* Concurrent jobs. Jobs only read engine memory, so they do not interact.
+  Their vectors may be written in any interleaving, but each completion record
+  follows every vector of its job and records follow ring order.
+* Output buffers that overlap. Vector writes of one job are issued in bag
+  order. The order of writes from different jobs is free.
+
+8.3 Errors
+----------
+
+The errors below are handled as stated. Only the bags before the first failing
+bag are written, so BAGS in the completion record says exactly which vectors
+are valid.
+
+=========================================== =====================================================
+Case                                        Outcome
+=========================================== =====================================================
+index not below the row count, skip policy  row contributes nothing, bag continues, FIRST_SKIP and
+                                            SKIPS report it
+index out of range, abort policy            ABORT_INDEX from the bag holding the index
+error response on an offset, index or       ABORT_READ from the first bag whose bounds or rows the
+weight read                                 failed beat covers, under either policy
+decreasing offset, bag over 65,535 indices  ABORT_BAG from that bag
+bad table or misaligned address             DESC_ERROR, nothing written
+error response on a vector write            job completes with status bit 9 set; later vectors
+                                            of the job are still written
+error response on a descriptor read or a    ring halts (STATUS.HALTED, ERROR bit, RING_ERROR
+completion write                            interrupt); jobs in flight still complete
+host abort (CTRL.ABORT)                     see 8.4
+=========================================== =====================================================
+
+8.4 Host abort
+--------------
+
+CTRL.ABORT ends every job that has been dispatched and has not completed.
+Fetching stops at once and CTRL.ENABLE is cleared. Rows in flight drain
+through the channels and the reorder buffer and are discarded. Every ended
+job gets its own completion record with status HOST_ABORT, in ring order,
+with BAGS counting the vectors whose writes completed before the abort. A
+vector write in progress when the abort arrives is completed. RING_HEAD then
+names the first entry that was not dispatched, and fetching resumes there when
+the host sets CTRL.ENABLE again. STATUS.ABORTING is set until the last record
+of an ended job has its response.
+
+8.5 Reset
+---------
+
+The engine has one reset. It shares that reset with its AXI interconnect, its
+host memory and its PHY, so no response or read return is owed across it.
+While ``i_rst_n`` is low no port accepts a transfer and every valid and ready
+output is low. Engine memory contents are lost, so firmware reruns the init
+sequence and reloads tables after a reset. The first cycle after reset accepts
+transfers on every port.
+
+9. Internal interfaces
+======================
+
+The units connect through the ``evn_pkg`` types below. Every valid/ready pair
+follows the AXI rule: valid does not wait for ready and the payload is stable
+while valid is high and ready is low. Credit pushes have no ready.
+
+9.1 Job dispatch
+----------------
+
+``job_valid`` and ``job_t`` are broadcast once per job by the host side when
+the job is dispatched into slot ``slot`` (0 to 3). Every consumer latches the
+fields it needs by slot. A slot is reused only after its completion record has
+been written, by which time no token of the slot is left in any unit.
+
+9.2 Tokens
+----------
+
+The fetcher emits ``token_t`` in index order, up to two per cycle. Lane 0 is
+older and lane 1 is valid only with lane 0. ``tok_ready`` takes every valid
+lane. A token with ``has_row`` carries a range-checked index and its weight. A
+token without a row carries only flags: a skipped index, the end of an empty
+bag (``bag_first`` and ``bag_last``), the end of a dropped bag (``bag_last``
+and ``bag_drop``) or the end of a job with no further rows (``job_last``).
+Every job ends with exactly one token holding ``job_last``. ``seq`` counts
+tokens modulo 2^16.
+
+9.3 Reservation
+---------------
+
+The address map owns reorder-buffer allocation. Each partition allocates lines
+in order, modulo its size, and the tag of burst ``k`` of a piece is its start
+line plus ``k``. ``order_t`` carries, for up to two pieces, the partition, the
+start line and the burst count, with the token's weight and flags. The
+reorder buffer accepts up to two order entries per cycle without
+backpressure. It returns ``ord_free`` (entries released this cycle, 0 to 4)
+and ``line_free[c]`` (lines released from partition ``c``, 0 to 4). The
+address map starts with 512 order credits and ``ROB_LINES / NUM_CHANNELS``
+line credits per partition.
+
+9.4 Channel queues
+------------------
+
+The address map pushes at most one ``rd_piece_t`` per channel per cycle and
+the load window at most one ``wr_burst_t``. A channel returns one credit pulse
+per freed entry. The senders start with RQ_DEPTH and WQ_DEPTH credits.
+``wr_enq_count[c]`` counts window bursts pushed to channel ``c`` and
+``wr_issued[c]`` pulses for each WR issued. ``fence_wait[c]`` is high while a
+fenced job waits on channel ``c``.
+
+9.5 Inside a channel
+--------------------
+
+The scheduler offers at most one column command (RD or WR) and one row
+command (ACT or PRE) per cycle. The refresh manager offers one command
+(PRE, PREAB, REFAB, REFPB, SRE, SRX, PDE or PDX) with a forced flag. The
+arbiter grants the offers that are legal in a slot of this cycle, in priority
+order forced refresh, column, row, other refresh, and places them in the two
+slots. A grant means the command is issued in this cycle.
+
+The arbiter's ready bits (``rdy_act``, ``rdy_pre``, ``rdy_rd``, ``rdy_wr``,
+``rdy_refpb`` per bank and ``rdy_refab``) are registered and include every
+command issued up to the previous cycle. A set bit means that the command
+alone would be legal in at least one slot of this cycle. ``issue_valid`` and
+``issue`` show both slots as sent to the PHY, and every unit keeps its bank
+state from them. Write data follows a WR grant by one cycle from the
+scheduler's write-data RAM.
+
+The refresh manager drives ``act_block`` (no new ACT to the bank) and
+``bank_force`` (finish the piece in progress, then no column command to the
+bank until it is precharged). The scheduler drives ``bank_busy`` (a piece has
+issued some but not all of its bursts), ``rd_pending`` and ``wr_pending`` (the
+bank has queued reads or writes) and ``drain``.
+
+9.6 Release and pooling
+-----------------------
+
+The reorder buffer releases up to four lanes of ``rel_t`` per cycle in index
+order, lanes valid as a prefix, and ``rel_ready`` takes every valid lane. A
+lane holds one line, or for a token without a row a lane with ``has_line``
+low. ``row_first`` and ``row_last`` mark the row's first and last lane. The
+pool unit emits ``vec_beat_t`` of 16 FP16 elements, ``first`` and ``last``
+marking a bag's vector, and a beat with ``job_end`` and no data after the last
+vector of each job.
