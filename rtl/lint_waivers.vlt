@@ -1,0 +1,5 @@
+// ============================================================================
+// lint_waivers.vlt : Verilator lint waivers with reasons
+// ============================================================================
+
+`verilator_config
