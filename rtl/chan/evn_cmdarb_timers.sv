@@ -1,0 +1,462 @@
+// ============================================================================
+// evn_cmdarb_timers.sv : per-bank and per-rank command timers
+// ============================================================================
+
+module evn_cmdarb_timers
+  import evn_pkg::*;
+#(
+  parameter int NUM_BANKS = 16
+) (
+  input  logic                            i_clk,
+  input  logic                            i_rst_n,
+  input  timing_table_t                   i_timing,
+  input  logic [1:0]                      i_issue_valid,
+  input  phy_cmd_t [1:0]                  i_issue,
+  output logic [1:0][NUM_BANKS-1:0]       o_legal_act,
+  output logic [1:0][NUM_BANKS-1:0]       o_legal_pre,
+  output logic [1:0][NUM_BANKS-1:0]       o_legal_rd,
+  output logic [1:0][NUM_BANKS-1:0]       o_legal_wr,
+  output logic [1:0][NUM_BANKS-1:0]       o_legal_refpb,
+  output logic [1:0]                      o_legal_preab,
+  output logic [1:0]                      o_legal_refab,
+  output logic [1:0]                      o_legal_sre,
+  output logic [1:0]                      o_legal_srx,
+  output logic [1:0]                      o_legal_pde,
+  output logic [1:0]                      o_legal_pdx,
+  output logic                            o_act_pair,
+  output logic [NUM_BANKS-1:0]            o_open
+);
+
+  localparam int BANK_IDX_W = $clog2(NUM_BANKS);
+  localparam int BA_USED_W  = BANK_IDX_W - BG_W;
+  localparam int CNT_W      = TIMER_W + 1;
+  localparam int FAW_ACTS   = 4;
+
+  typedef logic [CNT_W-1:0] cnt_t;
+
+  typedef enum logic [1:0] {
+    PWR_ACTIVE = 2'd0,
+    PWR_DOWN   = 2'd1,
+    PWR_SELF   = 2'd2
+  } pwr_e;
+
+  // ==========================================================================
+  // Helpers
+  // ==========================================================================
+  // Every counter holds the device clocks from slot 0 of the current cycle
+  // until the command it guards becomes legal, so a value of 0 allows slot 0
+  // and a value of 1 allows slot 1.
+  function automatic cnt_t step(input cnt_t value);
+    return (value > cnt_t'(2)) ? value - cnt_t'(2) : '0;
+  endfunction
+
+  function automatic cnt_t maxc(input cnt_t a, input cnt_t b);
+    return (a > b) ? a : b;
+  endfunction
+
+  function automatic logic reached(input cnt_t value, input int slot);
+    return (slot == 0) ? (value == '0) : (value <= cnt_t'(1));
+  endfunction
+
+  // ==========================================================================
+  // Spans from the timing table
+  // ==========================================================================
+  // span_r[s][p] is parameter p seen from the next cycle's slot 0 for a
+  // command issued in slot s, which keeps adders off the grant path.
+  logic [1:0][TIMING_COUNT-1:0][CNT_W-1:0] span_r;
+  logic [1:0][CNT_W-1:0]                   rd_ap_span_r;
+  logic [1:0][CNT_W-1:0]                   wr_ap_span_r;
+  cnt_t                                    trp_r;
+  logic                                    rrd_short_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      span_r       <= '0;
+      rd_ap_span_r <= '0;
+      wr_ap_span_r <= '0;
+      trp_r        <= '0;
+      rrd_short_r  <= 1'b0;
+    end else begin
+      for (int p = 0; p < TIMING_COUNT; p++) begin
+        for (int s = 0; s < 2; s++) begin
+          span_r[s][p] <= sat_span(cnt_t'(i_timing[p][TIMER_W-1:0]), s);
+        end
+      end
+      for (int s = 0; s < 2; s++) begin
+        rd_ap_span_r[s] <= sat_span(cnt_t'(i_timing[T_RTP][TIMER_W-1:0])
+                                    + cnt_t'(i_timing[T_RP][TIMER_W-1:0]), s);
+        wr_ap_span_r[s] <= sat_span(cnt_t'(i_timing[T_WR][TIMER_W-1:0])
+                                    + cnt_t'(i_timing[T_RP][TIMER_W-1:0]), s);
+      end
+      trp_r       <= cnt_t'(i_timing[T_RP][TIMER_W-1:0]);
+      rrd_short_r <= (i_timing[T_RRD][TIMER_W-1:0] <= TIMER_W'(1));
+    end
+  end
+
+  function automatic cnt_t sat_span(input cnt_t value, input int slot);
+    cnt_t lead;
+    lead = cnt_t'(2 - slot);
+    return (value > lead) ? value - lead : '0;
+  endfunction
+
+  // ==========================================================================
+  // Issued slots
+  // ==========================================================================
+  logic [1:0]                 slot_act;
+  logic [1:0]                 slot_pre;
+  logic [1:0]                 slot_rd;
+  logic [1:0]                 slot_wr;
+  logic [1:0]                 slot_refpb;
+  logic [1:0]                 slot_preab;
+  logic [1:0]                 slot_refab;
+  logic [1:0]                 slot_sre;
+  logic [1:0]                 slot_srx;
+  logic [1:0]                 slot_pde;
+  logic [1:0]                 slot_pdx;
+  logic [1:0]                 slot_mrw;
+  logic [1:0]                 slot_reset;
+  logic [1:0]                 slot_activate;
+  logic [1:0][BANK_IDX_W-1:0] slot_bank;
+  logic [1:0][BG_W-1:0]       slot_bg;
+
+  always_comb begin
+    for (int s = 0; s < 2; s++) begin
+      slot_act[s]      = i_issue_valid[s] && (i_issue[s].cmd == CMD_ACT);
+      slot_pre[s]      = i_issue_valid[s] && (i_issue[s].cmd == CMD_PRE);
+      slot_rd[s]       = i_issue_valid[s] && (i_issue[s].cmd == CMD_RD);
+      slot_wr[s]       = i_issue_valid[s] && (i_issue[s].cmd == CMD_WR);
+      slot_refpb[s]    = i_issue_valid[s] && (i_issue[s].cmd == CMD_REFPB);
+      slot_preab[s]    = i_issue_valid[s] && (i_issue[s].cmd == CMD_PREAB);
+      slot_refab[s]    = i_issue_valid[s] && (i_issue[s].cmd == CMD_REFAB);
+      slot_sre[s]      = i_issue_valid[s] && (i_issue[s].cmd == CMD_SRE);
+      slot_srx[s]      = i_issue_valid[s] && (i_issue[s].cmd == CMD_SRX);
+      slot_pde[s]      = i_issue_valid[s] && (i_issue[s].cmd == CMD_PDE);
+      slot_pdx[s]      = i_issue_valid[s] && (i_issue[s].cmd == CMD_PDX);
+      slot_mrw[s]      = i_issue_valid[s] && (i_issue[s].cmd == CMD_MRW);
+      slot_reset[s]    = i_issue_valid[s] && (i_issue[s].cmd == CMD_RESET);
+      slot_activate[s] = slot_act[s] || slot_refpb[s];
+      slot_bg[s]       = i_issue[s].bg;
+      slot_bank[s]     = {i_issue[s].bg, i_issue[s].ba[BA_USED_W-1:0]};
+    end
+  end
+
+  // ==========================================================================
+  // Per-bank timers
+  // ==========================================================================
+  // A counter takes at most one new limit per cycle, because two commands
+  // never share a bank, a bank group column slot or a rank timer in one
+  // cycle (all-bank and power commands go alone, and of two activates the
+  // later one sets the larger limit). Each limit is therefore compared with
+  // the stepped register alone, which keeps the compares off the grant path.
+  cnt_t [NUM_BANKS-1:0] act_wait_r;
+  cnt_t [NUM_BANKS-1:0] act_wait_nxt;
+  cnt_t [NUM_BANKS-1:0] col_wait_r;
+  cnt_t [NUM_BANKS-1:0] col_wait_nxt;
+  cnt_t [NUM_BANKS-1:0] pre_wait_r;
+  cnt_t [NUM_BANKS-1:0] pre_wait_nxt;
+  logic [NUM_BANKS-1:0] open_r;
+  logic [NUM_BANKS-1:0] open_nxt;
+
+  always_comb begin
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      cnt_t ap_base;
+      act_wait_nxt[b] = step(act_wait_r[b]);
+      col_wait_nxt[b] = step(col_wait_r[b]);
+      pre_wait_nxt[b] = step(pre_wait_r[b]);
+      open_nxt[b]     = open_r[b];
+
+      // Auto-precharge starts once every earlier PRE limit of the bank is met.
+      ap_base = step(pre_wait_r[b]) + trp_r;
+
+      for (int s = 0; s < 2; s++) begin
+        if (slot_bank[s] == BANK_IDX_W'(b)) begin
+          if (slot_act[s]) begin
+            act_wait_nxt[b] = maxc(step(act_wait_r[b]), span_r[s][T_RC]);
+            col_wait_nxt[b] = maxc(step(col_wait_r[b]), span_r[s][T_RCD]);
+            pre_wait_nxt[b] = maxc(step(pre_wait_r[b]), span_r[s][T_RAS]);
+            open_nxt[b]     = 1'b1;
+          end
+          if (slot_pre[s]) begin
+            act_wait_nxt[b] = maxc(step(act_wait_r[b]), span_r[s][T_RP]);
+            open_nxt[b]     = 1'b0;
+          end
+          if (slot_rd[s]) begin
+            pre_wait_nxt[b] = maxc(step(pre_wait_r[b]), span_r[s][T_RTP]);
+            if (i_issue[s].ap) begin
+              act_wait_nxt[b] = maxc(step(act_wait_r[b]), maxc(rd_ap_span_r[s], ap_base));
+              open_nxt[b]     = 1'b0;
+            end
+          end
+          if (slot_wr[s]) begin
+            pre_wait_nxt[b] = maxc(step(pre_wait_r[b]), span_r[s][T_WR]);
+            if (i_issue[s].ap) begin
+              act_wait_nxt[b] = maxc(step(act_wait_r[b]), maxc(wr_ap_span_r[s], ap_base));
+              open_nxt[b]     = 1'b0;
+            end
+          end
+          if (slot_refpb[s]) begin
+            act_wait_nxt[b] = maxc(step(act_wait_r[b]), span_r[s][T_RFCPB]);
+          end
+        end
+        if (slot_preab[s]) begin
+          act_wait_nxt[b] = maxc(step(act_wait_r[b]), span_r[s][T_RPAB]);
+          open_nxt[b]     = 1'b0;
+        end
+        if (slot_refab[s]) begin
+          act_wait_nxt[b] = maxc(step(act_wait_r[b]), span_r[s][T_RFCAB]);
+        end
+        if (slot_reset[s]) begin
+          open_nxt[b] = 1'b0;
+        end
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Per-bank-group column timers
+  // ==========================================================================
+  cnt_t [NUM_BANK_GROUPS-1:0] rd_wait_r;
+  cnt_t [NUM_BANK_GROUPS-1:0] rd_wait_nxt;
+  cnt_t [NUM_BANK_GROUPS-1:0] wr_wait_r;
+  cnt_t [NUM_BANK_GROUPS-1:0] wr_wait_nxt;
+
+  always_comb begin
+    for (int g = 0; g < NUM_BANK_GROUPS; g++) begin
+      rd_wait_nxt[g] = step(rd_wait_r[g]);
+      wr_wait_nxt[g] = step(wr_wait_r[g]);
+      for (int s = 0; s < 2; s++) begin
+        if (slot_rd[s]) begin
+          rd_wait_nxt[g] = maxc(step(rd_wait_r[g]), (slot_bg[s] == BG_W'(g)) ?
+                                span_r[s][T_CCD_L] : span_r[s][T_CCD_S]);
+          wr_wait_nxt[g] = maxc(step(wr_wait_r[g]), span_r[s][T_RTW]);
+        end
+        if (slot_wr[s]) begin
+          wr_wait_nxt[g] = maxc(step(wr_wait_r[g]), (slot_bg[s] == BG_W'(g)) ?
+                                span_r[s][T_CCD_L] : span_r[s][T_CCD_S]);
+          rd_wait_nxt[g] = maxc(step(rd_wait_r[g]), (slot_bg[s] == BG_W'(g)) ?
+                                span_r[s][T_WTR_L] : span_r[s][T_WTR_S]);
+        end
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Rank timers
+  // ==========================================================================
+  cnt_t                      rrd_wait_r;
+  cnt_t                      rrd_wait_nxt;
+  cnt_t                      pbr_wait_r;
+  cnt_t                      pbr_wait_nxt;
+  cnt_t                      pb_end_r;
+  cnt_t                      pb_end_nxt;
+  cnt_t                      any_wait_r;
+  cnt_t                      any_wait_nxt;
+  cnt_t                      pwr_wait_r;
+  cnt_t                      pwr_wait_nxt;
+  pwr_e                      pwr_r;
+  pwr_e                      pwr_nxt;
+  cnt_t [FAW_ACTS-1:0]       faw_r;
+  cnt_t [FAW_ACTS-1:0]       faw_nxt;
+
+  always_comb begin
+    rrd_wait_nxt = step(rrd_wait_r);
+    pbr_wait_nxt = step(pbr_wait_r);
+    pb_end_nxt   = step(pb_end_r);
+    any_wait_nxt = step(any_wait_r);
+    pwr_wait_nxt = step(pwr_wait_r);
+    pwr_nxt      = pwr_r;
+
+    for (int s = 0; s < 2; s++) begin
+      if (slot_activate[s]) begin
+        rrd_wait_nxt = maxc(step(rrd_wait_r), span_r[s][T_RRD]);
+      end
+      if (slot_refpb[s]) begin
+        pbr_wait_nxt = maxc(step(pbr_wait_r), span_r[s][T_PBR2PBR]);
+        pb_end_nxt   = maxc(step(pb_end_r), span_r[s][T_RFCPB]);
+      end
+      if (slot_refab[s]) begin
+        any_wait_nxt = maxc(step(any_wait_r), span_r[s][T_RFCAB]);
+      end
+      if (slot_pdx[s]) begin
+        any_wait_nxt = maxc(step(any_wait_r), span_r[s][T_XP]);
+        pwr_nxt      = PWR_ACTIVE;
+      end
+      if (slot_srx[s]) begin
+        any_wait_nxt = maxc(step(any_wait_r), span_r[s][T_XSR]);
+        pwr_nxt      = PWR_ACTIVE;
+      end
+      if (slot_mrw[s]) begin
+        any_wait_nxt = maxc(step(any_wait_r), span_r[s][T_MRW]);
+      end
+      if (slot_pde[s]) begin
+        pwr_wait_nxt = maxc(step(pwr_wait_r), span_r[s][T_CKE]);
+        pwr_nxt      = PWR_DOWN;
+      end
+      if (slot_sre[s]) begin
+        pwr_wait_nxt = maxc(step(pwr_wait_r), span_r[s][T_SR]);
+        pwr_nxt      = PWR_SELF;
+      end
+      if (slot_reset[s]) begin
+        pwr_nxt = PWR_ACTIVE;
+      end
+    end
+
+    // Four-activate window, oldest first
+    for (int i = 0; i < FAW_ACTS; i++) begin
+      faw_nxt[i] = step(faw_r[i]);
+    end
+    if (slot_activate[0] && slot_activate[1]) begin
+      faw_nxt[0] = step(faw_r[2]);
+      faw_nxt[1] = step(faw_r[3]);
+      faw_nxt[2] = span_r[0][T_FAW];
+      faw_nxt[3] = span_r[1][T_FAW];
+    end else if (slot_activate[0] || slot_activate[1]) begin
+      for (int i = 0; i < FAW_ACTS - 1; i++) begin
+        faw_nxt[i] = step(faw_r[i+1]);
+      end
+      faw_nxt[FAW_ACTS-1] = slot_activate[1] ? span_r[1][T_FAW] : span_r[0][T_FAW];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      act_wait_r <= '0;
+      col_wait_r <= '0;
+      pre_wait_r <= '0;
+      open_r     <= '0;
+      rd_wait_r  <= '0;
+      wr_wait_r  <= '0;
+      rrd_wait_r <= '0;
+      pbr_wait_r <= '0;
+      pb_end_r   <= '0;
+      any_wait_r <= '0;
+      pwr_wait_r <= '0;
+      pwr_r      <= PWR_ACTIVE;
+      faw_r      <= '0;
+    end else begin
+      act_wait_r <= act_wait_nxt;
+      col_wait_r <= col_wait_nxt;
+      pre_wait_r <= pre_wait_nxt;
+      open_r     <= open_nxt;
+      rd_wait_r  <= rd_wait_nxt;
+      wr_wait_r  <= wr_wait_nxt;
+      rrd_wait_r <= rrd_wait_nxt;
+      pbr_wait_r <= pbr_wait_nxt;
+      pb_end_r   <= pb_end_nxt;
+      any_wait_r <= any_wait_nxt;
+      pwr_wait_r <= pwr_wait_nxt;
+      pwr_r      <= pwr_nxt;
+      faw_r      <= faw_nxt;
+    end
+  end
+
+  // ==========================================================================
+  // Legality for the next cycle
+  // ==========================================================================
+  // Legality is formed from the next state and registered, so the grant path
+  // reads one flop per bank and slot.
+  logic [1:0][NUM_BANKS-1:0] legal_act_nxt;
+  logic [1:0][NUM_BANKS-1:0] legal_pre_nxt;
+  logic [1:0][NUM_BANKS-1:0] legal_rd_nxt;
+  logic [1:0][NUM_BANKS-1:0] legal_wr_nxt;
+  logic [1:0][NUM_BANKS-1:0] legal_refpb_nxt;
+  logic [1:0]                legal_preab_nxt;
+  logic [1:0]                legal_refab_nxt;
+  logic [1:0]                legal_sre_nxt;
+  logic [1:0]                legal_srx_nxt;
+  logic [1:0]                legal_pde_nxt;
+  logic [1:0]                legal_pdx_nxt;
+  logic                      act_pair_nxt;
+
+  always_comb begin
+    for (int s = 0; s < 2; s++) begin
+      logic common;
+      logic activate;
+      logic all_closed;
+      logic all_pre;
+      common   = (pwr_nxt == PWR_ACTIVE) && reached(any_wait_nxt, s);
+      activate = reached(rrd_wait_nxt, s) && reached(faw_nxt[0], s);
+      all_closed = 1'b1;
+      all_pre    = 1'b1;
+      for (int b = 0; b < NUM_BANKS; b++) begin
+        logic [BG_W-1:0] group;
+        group = BG_W'(b >> BA_USED_W);
+        legal_act_nxt[s][b]   = common && !open_nxt[b] && reached(act_wait_nxt[b], s)
+                                && activate;
+        legal_refpb_nxt[s][b] = common && !open_nxt[b] && reached(act_wait_nxt[b], s)
+                                && activate && reached(pbr_wait_nxt, s);
+        legal_pre_nxt[s][b]   = common && open_nxt[b] && reached(pre_wait_nxt[b], s);
+        legal_rd_nxt[s][b]    = common && open_nxt[b] && reached(col_wait_nxt[b], s)
+                                && reached(rd_wait_nxt[group], s);
+        legal_wr_nxt[s][b]    = common && open_nxt[b] && reached(col_wait_nxt[b], s)
+                                && reached(wr_wait_nxt[group], s);
+        all_closed = all_closed && !open_nxt[b] && reached(act_wait_nxt[b], s);
+        all_pre    = all_pre && (!open_nxt[b] || reached(pre_wait_nxt[b], s));
+      end
+      legal_preab_nxt[s] = common && reached(pb_end_nxt, s) && all_pre;
+      legal_refab_nxt[s] = common && all_closed;
+      legal_sre_nxt[s]   = common && all_closed && reached(pb_end_nxt, s);
+      legal_pde_nxt[s]   = common && reached(pb_end_nxt, s);
+      legal_pdx_nxt[s]   = (pwr_nxt == PWR_DOWN) && reached(pwr_wait_nxt, s);
+      legal_srx_nxt[s]   = (pwr_nxt == PWR_SELF) && reached(pwr_wait_nxt, s);
+    end
+
+    // A second activate in slot 1 behind one in slot 0
+    act_pair_nxt = rrd_short_r && reached(faw_nxt[1], 1);
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_legal_act   <= '0;
+      o_legal_pre   <= '0;
+      o_legal_rd    <= '0;
+      o_legal_wr    <= '0;
+      o_legal_refpb <= '0;
+      o_legal_preab <= '0;
+      o_legal_refab <= '0;
+      o_legal_sre   <= '0;
+      o_legal_srx   <= '0;
+      o_legal_pde   <= '0;
+      o_legal_pdx   <= '0;
+      o_act_pair    <= 1'b0;
+    end else begin
+      o_legal_act   <= legal_act_nxt;
+      o_legal_pre   <= legal_pre_nxt;
+      o_legal_rd    <= legal_rd_nxt;
+      o_legal_wr    <= legal_wr_nxt;
+      o_legal_refpb <= legal_refpb_nxt;
+      o_legal_preab <= legal_preab_nxt;
+      o_legal_refab <= legal_refab_nxt;
+      o_legal_sre   <= legal_sre_nxt;
+      o_legal_srx   <= legal_srx_nxt;
+      o_legal_pde   <= legal_pde_nxt;
+      o_legal_pdx   <= legal_pdx_nxt;
+      o_act_pair    <= act_pair_nxt;
+    end
+  end
+
+  assign o_open = open_r;
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+`ifndef SYNTHESIS
+  // one bank command per bank and cycle
+  a_one_per_bank: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (i_issue_valid == 2'b11) |-> (slot_bank[0] != slot_bank[1])
+      || !((slot_act[0] || slot_pre[0] || slot_rd[0] || slot_wr[0] || slot_refpb[0])
+        && (slot_act[1] || slot_pre[1] || slot_rd[1] || slot_wr[1] || slot_refpb[1])));
+
+  // legal in slot 0 implies legal in slot 1
+  a_slot_monotonic: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    ((o_legal_act[0] & ~o_legal_act[1]) == '0)
+      && ((o_legal_rd[0] & ~o_legal_rd[1]) == '0)
+      && ((o_legal_wr[0] & ~o_legal_wr[1]) == '0)
+      && ((o_legal_pre[0] & ~o_legal_pre[1]) == '0));
+
+  // open state follows the issued commands
+  a_act_opens: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    slot_act[0] |=> open_r[$past(slot_bank[0])]);
+`endif
+
+endmodule

@@ -1,0 +1,680 @@
+// ============================================================================
+// evn_refresh.sv : refresh manager and owed-refresh ledger
+// ============================================================================
+
+module evn_refresh
+  import evn_pkg::*;
+#(
+  parameter int NUM_BANKS = 16
+) (
+  input  logic                              i_clk,
+  input  logic                              i_rst_n,
+  input  ref_cfg_t                          i_cfg,
+  input  logic [REFI_W-1:0]                 i_trefi,
+  input  logic                              i_init_done,
+  input  logic [NUM_BANKS-1:0]              i_rd_pending,
+  input  logic [NUM_BANKS-1:0]              i_wr_pending,
+  input  logic                              i_drain,
+  input  logic [NUM_BANKS-1:0]              i_bank_busy,
+  input  logic [1:0]                        i_issue_valid,
+  input  phy_cmd_t [1:0]                    i_issue,
+  input  logic [NUM_BANKS-1:0]              i_rdy_refpb,
+  input  logic                              i_rdy_refab,
+  output logic                              o_ref_valid,
+  output phy_cmd_t                          o_ref,
+  output logic                              o_ref_forced,
+  input  logic                              i_ref_grant,
+  output logic [NUM_BANKS-1:0]              o_act_block,
+  output logic [NUM_BANKS-1:0]              o_bank_force,
+  output logic                              o_ev_postponed,
+  output logic                              o_ev_forced,
+  output logic                              o_ev_lag,
+  output logic [NUM_BANKS-1:0][OWED_W-1:0]  o_owed
+);
+
+  localparam int BANK_IDX_W  = $clog2(NUM_BANKS);
+  localparam int BA_USED_W   = BANK_IDX_W - BG_W;
+  localparam int LEVEL_W     = OWED_W + 2;
+  localparam int IDLE_W      = 16;
+  localparam int COUNT_W     = BANK_IDX_W + 1;
+  localparam int SETTLE      = 2;
+  localparam int FORCE_BOUND = 512;
+
+  typedef logic signed [OWED_W-1:0]  owed_t;
+  typedef logic signed [LEVEL_W-1:0] level_t;
+
+  typedef enum logic [2:0] {
+    REF_IDLE    = 3'd0,
+    REF_CLOSE   = 3'd1,
+    REF_ISSUE   = 3'd2,
+    REF_SETTLE  = 3'd3,
+    REF_PD_ENTR = 3'd4,
+    REF_PD      = 3'd5,
+    REF_SR      = 3'd6
+  } ref_state_e;
+
+  typedef enum logic [2:0] {
+    KIND_DUE    = 3'd0,
+    KIND_PULL   = 3'd1,
+    KIND_FORCED = 3'd2,
+    KIND_ROUND  = 3'd3,
+    KIND_SELF   = 3'd4
+  } ref_kind_e;
+
+  // ==========================================================================
+  // Bank state from the issue broadcast
+  // ==========================================================================
+  logic [NUM_BANKS-1:0] open_r;
+  logic [NUM_BANKS-1:0] open_nxt;
+  logic [NUM_BANKS-1:0] paid;
+  logic                 self_enter;
+  logic                 self_exit;
+  logic                 self_r;
+
+  always_comb begin
+    logic [BANK_IDX_W-1:0] bank;
+    bank       = '0;
+    open_nxt   = open_r;
+    paid       = '0;
+    self_enter = 1'b0;
+    self_exit  = 1'b0;
+    for (int s = 0; s < 2; s++) begin
+      if (i_issue_valid[s]) begin
+        bank = {i_issue[s].bg, i_issue[s].ba[BA_USED_W-1:0]};
+        unique case (i_issue[s].cmd)
+          CMD_ACT: open_nxt[bank] = 1'b1;
+          CMD_PRE: open_nxt[bank] = 1'b0;
+          CMD_RD, CMD_WR: begin
+            if (i_issue[s].ap) begin
+              open_nxt[bank] = 1'b0;
+            end
+          end
+          CMD_PREAB, CMD_RESET: open_nxt = '0;
+          CMD_REFPB: paid[bank] = 1'b1;
+          CMD_REFAB: paid = '1;
+          CMD_SRE:   self_enter = 1'b1;
+          CMD_SRX:   self_exit = 1'b1;
+          default: begin
+          end
+        endcase
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      open_r <= '0;
+      self_r <= 1'b0;
+    end else begin
+      open_r <= open_nxt;
+      if (self_enter) begin
+        self_r <= 1'b1;
+      end else if (self_exit) begin
+        self_r <= 1'b0;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Ledger
+  // ==========================================================================
+  logic                  run;
+  logic                  mode_all;
+  logic                  mode_round;
+  logic [NUM_BANKS-1:0]  accrue;
+  owed_t [NUM_BANKS-1:0] owed;
+  logic                  lag;
+
+  assign run        = i_init_done && i_cfg.enable;
+  assign mode_all   = (i_cfg.mode == REF_ALL_BANK);
+  assign mode_round = (i_cfg.mode == REF_ROUND);
+
+  evn_refresh_ledger #(
+    .NUM_BANKS (NUM_BANKS)
+  ) u_ledger (
+    .i_clk       (i_clk),
+    .i_rst_n     (i_rst_n),
+    .i_run       (run),
+    .i_hold      (self_r),
+    .i_all_bank  (mode_all),
+    .i_trefi     (i_trefi),
+    .i_postpone  (i_cfg.postpone_limit),
+    .i_pullin    (i_cfg.pullin_limit),
+    .i_paid      (paid),
+    .i_exit_self (self_exit),
+    .o_accrue    (accrue),
+    .o_owed      (owed),
+    .o_lag       (lag)
+  );
+
+  assign o_owed   = owed;
+  assign o_ev_lag = lag;
+
+  // ==========================================================================
+  // Ledger summaries, registered
+  // ==========================================================================
+  level_t               force_level;
+  level_t               floor_level;
+  level_t               exit_level;
+  level_t               enter_level;
+  logic [NUM_BANKS-1:0] forced_r;
+  logic [NUM_BANKS-1:0] due_r;
+  logic [NUM_BANKS-1:0] pull_r;
+  logic                 fallback_r;
+  logic                 power_ok_r;
+  logic                 power_exit_r;
+  logic [COUNT_W-1:0]   forced_count;
+
+  assign force_level = (i_cfg.postpone_limit == '0) ? level_t'(1)
+                       : level_t'({1'b0, i_cfg.postpone_limit});
+  assign floor_level = -level_t'({1'b0, i_cfg.pullin_limit});
+  assign exit_level  = level_t'({1'b0, i_cfg.postpone_limit}) - level_t'(1);
+  assign enter_level = level_t'({1'b0, i_cfg.postpone_limit}) - level_t'(2);
+
+  always_comb begin
+    forced_count = '0;
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      forced_count = forced_count + COUNT_W'(level_t'(owed[b]) >= force_level);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      forced_r     <= '0;
+      due_r        <= '0;
+      pull_r       <= '0;
+      fallback_r   <= 1'b0;
+      power_ok_r   <= 1'b0;
+      power_exit_r <= 1'b0;
+    end else begin
+      logic all_low;
+      logic any_high;
+      all_low  = 1'b1;
+      any_high = 1'b0;
+      for (int b = 0; b < NUM_BANKS; b++) begin
+        forced_r[b] <= run && (level_t'(owed[b]) >= force_level);
+        due_r[b]    <= run && (level_t'(owed[b]) >= level_t'(1));
+        pull_r[b]   <= run && (level_t'(owed[b]) > floor_level);
+        all_low     = all_low && (level_t'(owed[b]) <= enter_level);
+        any_high    = any_high || (level_t'(owed[b]) >= exit_level);
+      end
+      fallback_r   <= run && (mode_all ? (forced_count != '0)
+                                       : (forced_count > COUNT_W'(i_cfg.fallback_threshold)));
+      power_ok_r   <= run && all_low && (forced_count == '0);
+      power_exit_r <= any_high;
+    end
+  end
+
+  // ==========================================================================
+  // Bank pick, registered
+  // ==========================================================================
+  // The pick is a tree of owed-count compares. Ties go to the lower bank.
+  logic [NUM_BANKS-1:0]  candidate;
+  logic [NUM_BANKS-1:0]  forced_candidate;
+  logic                  pick_valid_r;
+  logic [BANK_IDX_W-1:0] pick_r;
+  logic                  forced_pick_valid_r;
+  logic [BANK_IDX_W-1:0] forced_pick_r;
+  logic                  pick_valid;
+  logic [BANK_IDX_W-1:0] pick;
+  logic                  forced_pick_valid;
+  logic [BANK_IDX_W-1:0] forced_pick;
+
+  always_comb begin
+    logic [NUM_BANKS-1:0] due_free;
+    logic [NUM_BANKS-1:0] pull_free;
+    due_free  = due_r & ~i_rd_pending & ~(i_drain ? i_wr_pending : '0);
+    pull_free = pull_r & ~i_rd_pending & ~i_wr_pending
+                & ((i_cfg.pullin_limit != '0) ? '1 : '0);
+    candidate        = due_free | pull_free;
+    forced_candidate = forced_r;
+  end
+
+  evn_refresh_pick #(
+    .NUM_BANKS (NUM_BANKS)
+  ) u_pick (
+    .i_candidate (candidate),
+    .i_owed      (owed),
+    .o_valid     (pick_valid),
+    .o_bank      (pick)
+  );
+
+  evn_refresh_pick #(
+    .NUM_BANKS (NUM_BANKS)
+  ) u_forced_pick (
+    .i_candidate (forced_candidate),
+    .i_owed      (owed),
+    .o_valid     (forced_pick_valid),
+    .o_bank      (forced_pick)
+  );
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pick_valid_r        <= 1'b0;
+      pick_r              <= '0;
+      forced_pick_valid_r <= 1'b0;
+      forced_pick_r       <= '0;
+    end else begin
+      pick_valid_r        <= pick_valid;
+      pick_r              <= pick;
+      forced_pick_valid_r <= forced_pick_valid;
+      forced_pick_r       <= forced_pick;
+    end
+  end
+
+  // ==========================================================================
+  // Idle time
+  // ==========================================================================
+  logic [IDLE_W-1:0] idle_r;
+  logic              work;
+
+  assign work = (|i_rd_pending) || (|i_wr_pending) || i_drain;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      idle_r <= '0;
+    end else if (work || !run) begin
+      idle_r <= '0;
+    end else if (idle_r != '1) begin
+      idle_r <= idle_r + IDLE_W'(1);
+    end
+  end
+
+  // ==========================================================================
+  // Sequencer
+  // ==========================================================================
+  ref_state_e            state_r;
+  ref_state_e            state_nxt;
+  ref_kind_e             kind_r;
+  ref_kind_e             kind_nxt;
+  logic                  all_r;
+  logic                  all_nxt;
+  logic [BANK_IDX_W-1:0] target_r;
+  logic [BANK_IDX_W-1:0] target_nxt;
+  logic                  closing_r;
+  logic                  closing_nxt;
+  logic [1:0]            settle_r;
+  logic [1:0]            settle_nxt;
+  logic [BANK_IDX_W-1:0] round_r;
+  logic [BANK_IDX_W-1:0] round_nxt;
+  logic                  self_by_idle_r;
+  logic                  self_by_idle_nxt;
+  logic                  start_forced;
+  logic                  want_self;
+  logic                  want_down;
+  logic                  abort;
+  logic                  any_forced;
+  logic                  any_due;
+  logic                  all_pull;
+  logic                  any_open;
+  logic                  any_busy;
+
+  assign any_forced = |forced_r;
+  assign any_due    = |due_r;
+  assign all_pull   = &pull_r;
+  assign any_open   = |open_r;
+  assign any_busy   = |i_bank_busy;
+  assign want_self  = power_ok_r && (i_cfg.sr_request
+                      || ((i_cfg.sr_idle != '0) && (idle_r >= i_cfg.sr_idle)));
+  assign want_down  = power_ok_r && (i_cfg.pd_idle != '0) && (idle_r >= i_cfg.pd_idle);
+
+  // A sequence that was not forced gives way to new work until its PRE or
+  // PREAB has gone out, and also to any bank that has become forced.
+  always_comb begin
+    abort = 1'b0;
+    if (!closing_r) begin
+      unique case (kind_r)
+        KIND_DUE:  abort = all_r ? (|i_rd_pending) : i_rd_pending[target_r];
+        KIND_PULL: abort = all_r ? work : (i_rd_pending[target_r] || i_wr_pending[target_r]);
+        default:   abort = 1'b0;
+      endcase
+      if (kind_r inside {KIND_DUE, KIND_PULL} && any_forced) begin
+        abort = 1'b1;
+      end
+    end
+    if (kind_r == KIND_SELF && work) begin
+      abort = 1'b1;
+    end
+  end
+
+  always_comb begin
+    state_nxt        = state_r;
+    kind_nxt         = kind_r;
+    all_nxt          = all_r;
+    target_nxt       = target_r;
+    closing_nxt      = closing_r;
+    settle_nxt       = settle_r;
+    round_nxt        = round_r;
+    self_by_idle_nxt = self_by_idle_r;
+    start_forced     = 1'b0;
+
+    unique case (state_r)
+      REF_IDLE: begin
+        closing_nxt = 1'b0;
+        if (!run) begin
+          state_nxt = REF_IDLE;
+        end else if (fallback_r) begin
+          state_nxt    = REF_CLOSE;
+          kind_nxt     = KIND_FORCED;
+          all_nxt      = 1'b1;
+          start_forced = 1'b1;
+        end else if (!mode_all && forced_pick_valid_r) begin
+          state_nxt    = REF_CLOSE;
+          kind_nxt     = KIND_FORCED;
+          all_nxt      = 1'b0;
+          target_nxt   = forced_pick_r;
+          start_forced = 1'b1;
+        end else if (mode_all && any_due && !(|i_rd_pending)) begin
+          state_nxt = REF_CLOSE;
+          kind_nxt  = KIND_DUE;
+          all_nxt   = 1'b1;
+        end else if (mode_all && all_pull && (i_cfg.pullin_limit != '0) && !work) begin
+          state_nxt = REF_CLOSE;
+          kind_nxt  = KIND_PULL;
+          all_nxt   = 1'b1;
+        end else if (mode_round && due_r[round_r]) begin
+          state_nxt  = REF_CLOSE;
+          kind_nxt   = KIND_ROUND;
+          all_nxt    = 1'b0;
+          target_nxt = round_r;
+        end else if (!mode_all && !mode_round && pick_valid_r) begin
+          state_nxt  = REF_CLOSE;
+          kind_nxt   = due_r[pick_r] ? KIND_DUE : KIND_PULL;
+          all_nxt    = 1'b0;
+          target_nxt = pick_r;
+        end else if (want_self) begin
+          state_nxt        = REF_CLOSE;
+          kind_nxt         = KIND_SELF;
+          all_nxt          = 1'b1;
+          self_by_idle_nxt = !i_cfg.sr_request;
+        end else if (want_down) begin
+          state_nxt = REF_PD_ENTR;
+        end
+      end
+
+      REF_CLOSE: begin
+        if (abort) begin
+          state_nxt  = REF_SETTLE;
+          settle_nxt = 2'(SETTLE);
+        end else if (all_r) begin
+          if (!any_open) begin
+            state_nxt = REF_ISSUE;
+          end else if (i_ref_grant) begin
+            state_nxt   = REF_ISSUE;
+            closing_nxt = 1'b1;
+          end
+        end else begin
+          if (!open_r[target_r]) begin
+            state_nxt = REF_ISSUE;
+          end else if (i_ref_grant) begin
+            state_nxt   = REF_ISSUE;
+            closing_nxt = 1'b1;
+          end
+        end
+      end
+
+      REF_ISSUE: begin
+        if (abort) begin
+          state_nxt  = REF_SETTLE;
+          settle_nxt = 2'(SETTLE);
+        end else if (i_ref_grant) begin
+          if (kind_r == KIND_SELF) begin
+            state_nxt = REF_SR;
+          end else begin
+            state_nxt  = REF_SETTLE;
+            settle_nxt = 2'(SETTLE);
+            if (kind_r == KIND_ROUND) begin
+              round_nxt = round_r + BANK_IDX_W'(1);
+            end
+          end
+        end else if (all_r ? any_open : open_r[target_r]) begin
+          // An activate that was already under way when the block went up
+          // reopened a bank, so it is closed again.
+          state_nxt = REF_CLOSE;
+        end
+      end
+
+      REF_SETTLE: begin
+        if (settle_r == '0) begin
+          state_nxt = REF_IDLE;
+        end else begin
+          settle_nxt = settle_r - 2'd1;
+        end
+      end
+
+      REF_PD_ENTR: begin
+        if (work || !want_down) begin
+          state_nxt = REF_IDLE;
+        end else if (i_ref_grant) begin
+          state_nxt = REF_PD;
+        end
+      end
+
+      REF_PD: begin
+        if (i_ref_grant) begin
+          state_nxt  = REF_SETTLE;
+          settle_nxt = 2'(SETTLE);
+        end
+      end
+
+      REF_SR: begin
+        if (i_ref_grant) begin
+          state_nxt  = REF_SETTLE;
+          settle_nxt = 2'(SETTLE);
+        end
+      end
+
+      default: begin
+        state_nxt = REF_IDLE;
+      end
+    endcase
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      state_r        <= REF_IDLE;
+      kind_r         <= KIND_DUE;
+      all_r          <= 1'b0;
+      target_r       <= '0;
+      closing_r      <= 1'b0;
+      settle_r       <= '0;
+      round_r        <= '0;
+      self_by_idle_r <= 1'b0;
+    end else begin
+      state_r        <= state_nxt;
+      kind_r         <= kind_nxt;
+      all_r          <= all_nxt;
+      target_r       <= target_nxt;
+      closing_r      <= closing_nxt;
+      settle_r       <= settle_nxt;
+      round_r        <= round_nxt;
+      self_by_idle_r <= self_by_idle_nxt;
+    end
+  end
+
+  // ==========================================================================
+  // Offer
+  // ==========================================================================
+  logic pd_exit;
+  logic sr_exit;
+
+  assign pd_exit = work || power_exit_r || want_self || !run;
+  assign sr_exit = !i_cfg.sr_request && (work || !self_by_idle_r);
+
+  always_comb begin
+    o_ref_valid = 1'b0;
+    o_ref       = '0;
+    o_ref.bg    = target_r[BANK_IDX_W-1:BA_USED_W];
+    o_ref.ba    = BA_W'(target_r[BA_USED_W-1:0]);
+
+    unique case (state_r)
+      REF_CLOSE: begin
+        if (abort) begin
+          o_ref_valid = 1'b0;
+        end else if (all_r) begin
+          o_ref.cmd   = CMD_PREAB;
+          o_ref_valid = any_open && !any_busy;
+        end else begin
+          o_ref.cmd   = CMD_PRE;
+          o_ref_valid = open_r[target_r] && !i_bank_busy[target_r];
+        end
+      end
+      REF_ISSUE: begin
+        if (abort) begin
+          o_ref_valid = 1'b0;
+        end else if (kind_r == KIND_SELF) begin
+          o_ref.cmd   = CMD_SRE;
+          o_ref_valid = !any_open;
+        end else if (all_r) begin
+          o_ref.cmd   = CMD_REFAB;
+          o_ref_valid = i_rdy_refab;
+        end else begin
+          o_ref.cmd   = CMD_REFPB;
+          o_ref_valid = i_rdy_refpb[target_r] && !open_r[target_r];
+        end
+      end
+      REF_PD_ENTR: begin
+        o_ref.cmd   = CMD_PDE;
+        o_ref_valid = !work && want_down;
+      end
+      REF_PD: begin
+        o_ref.cmd   = CMD_PDX;
+        o_ref_valid = pd_exit;
+      end
+      REF_SR: begin
+        o_ref.cmd   = CMD_SRX;
+        o_ref_valid = sr_exit;
+      end
+      default: begin
+        o_ref_valid = 1'b0;
+      end
+    endcase
+
+    if (!o_ref_valid) begin
+      o_ref = '0;
+    end
+  end
+
+  // A sequence is pushed ahead of column traffic as soon as any bank is
+  // forced, so a refresh already under way cannot hold a forced bank back.
+  assign o_ref_forced = o_ref_valid && (state_r inside {REF_CLOSE, REF_ISSUE})
+                        && ((kind_r == KIND_FORCED) || any_forced);
+
+  // ==========================================================================
+  // Activate block and force
+  // ==========================================================================
+  logic [NUM_BANKS-1:0] seq_mask;
+  logic                 seq_active;
+
+  assign seq_active = state_r inside {REF_CLOSE, REF_ISSUE};
+
+  always_comb begin
+    seq_mask = '0;
+    if (seq_active) begin
+      if (all_r) begin
+        seq_mask = '1;
+      end else begin
+        seq_mask[target_r] = 1'b1;
+      end
+    end
+  end
+
+  assign o_act_block  = forced_r | seq_mask;
+  assign o_bank_force = forced_r
+                        | ((all_r || (kind_r inside {KIND_FORCED, KIND_ROUND})) ? seq_mask : '0);
+
+  // ==========================================================================
+  // Events
+  // ==========================================================================
+  // A bank counts one postponed refresh when a refresh it owes is first held
+  // back by queued reads. The mark clears when the bank is paid or accrues.
+  logic [NUM_BANKS-1:0] deferred;
+  logic [NUM_BANKS-1:0] mark_r;
+  logic                 forced_ev_r;
+
+  always_comb begin
+    if (mode_all) begin
+      deferred = (state_r == REF_IDLE && (|i_rd_pending)) ? (due_r & ~forced_r) : '0;
+    end else if (mode_round) begin
+      deferred = '0;
+    end else begin
+      deferred = due_r & i_rd_pending & ~forced_r & ~seq_mask;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      mark_r         <= '0;
+      o_ev_postponed <= 1'b0;
+      forced_ev_r    <= 1'b0;
+    end else begin
+      mark_r         <= (mark_r | deferred) & ~paid & ~accrue;
+      o_ev_postponed <= |(deferred & ~mark_r);
+      forced_ev_r    <= start_forced;
+    end
+  end
+
+  assign o_ev_forced = forced_ev_r;
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+`ifndef SYNTHESIS
+  int unsigned forced_age_r [NUM_BANKS];
+  logic        forced_late;
+
+  always_ff @(posedge i_clk) begin
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      if (!i_rst_n || !forced_r[b]) begin
+        forced_age_r[b] <= 0;
+      end else begin
+        forced_age_r[b] <= forced_age_r[b] + 1;
+      end
+    end
+  end
+
+  always_comb begin
+    forced_late = 1'b0;
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      if (forced_age_r[b] >= FORCE_BOUND) begin
+        forced_late = 1'b1;
+      end
+    end
+  end
+
+  // a forced refresh goes out within the bound
+  a_forced_bound: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !forced_late);
+
+  // no bank owes more than the postpone limit
+  a_no_lag: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !o_ev_lag);
+
+  // offers are only made in a sequence or a power state
+  a_offer_state: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_ref_valid |-> state_r inside {REF_CLOSE, REF_ISSUE, REF_PD_ENTR, REF_PD, REF_SR});
+
+  // grants only answer offers
+  a_grant_offer: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_ref_grant |-> o_ref_valid);
+
+  // a refresh is only offered to closed banks
+  a_refpb_closed: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_ref_valid && o_ref.cmd == CMD_REFPB |-> !open_r[target_r]);
+
+  // all-bank mode keeps the ledger level
+  logic level_expected_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || !run || !mode_all) begin
+      level_expected_r <= 1'b0;
+    end else if (!level_expected_r && $past(!run)) begin
+      level_expected_r <= 1'b1;
+    end
+  end
+
+  a_level_ledger: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    level_expected_r |-> owed == {NUM_BANKS{owed[0]}});
+`endif
+
+endmodule
