@@ -515,7 +515,9 @@ tokens modulo 2^16.
 
 The address map owns reorder-buffer allocation. Each partition allocates lines
 in order, modulo its size, and the tag of burst ``k`` of a piece is its start
-line plus ``k``. ``order_t`` carries, for up to two pieces, the partition, the
+line plus ``k``, modulo 2^10. A piece may wrap past the end of its partition.
+Partition sizes are powers of two, so the reorder buffer takes a tag modulo
+its partition size and no other unit needs to know that size. ``order_t`` carries, for up to two pieces, the partition, the
 start line and the burst count, with the token's weight and flags. The
 reorder buffer accepts up to two order entries per cycle without
 backpressure. It returns ``ord_free`` (entries released this cycle, 0 to 4)

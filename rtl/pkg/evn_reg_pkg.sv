@@ -102,13 +102,13 @@ package evn_reg_pkg;
   localparam logic [ADDR_W-1:0] REG_CYCLES_LO    = 16'h2000;
   localparam logic [ADDR_W-1:0] REG_CYCLES_HI    = 16'h2004;
   localparam logic [ADDR_W-1:0] REG_CHAN_BASE    = 16'h2100;
-  localparam int CHAN_STRIDE_BYTES  = 16'h0100;
-  localparam int CNT_BURSTS         = 16'h00;
-  localparam int CNT_POSTPONED      = 16'h04;
-  localparam int CNT_FORCED         = 16'h08;
-  localparam int CNT_REFAB          = 16'h0c;
-  localparam int CNT_REFPB          = 16'h10;
-  localparam int CNT_TAG_ERRORS     = 16'h14;
-  localparam int CNT_MAX_LAG        = 16'h40;
+  localparam int CHAN_STRIDE_BYTES  = 'h0100;
+  localparam int CNT_BURSTS         = 'h00;
+  localparam int CNT_POSTPONED      = 'h04;
+  localparam int CNT_FORCED         = 'h08;
+  localparam int CNT_REFAB          = 'h0c;
+  localparam int CNT_REFPB          = 'h10;
+  localparam int CNT_TAG_ERRORS     = 'h14;
+  localparam int CNT_MAX_LAG        = 'h40;
 
 endpackage
