@@ -1,0 +1,2 @@
+rtl/rob/evn_rob_queue.sv
+rtl/rob/evn_rob.sv
