@@ -1,0 +1,246 @@
+// ============================================================================
+// evn_pool_acc.sv : exact accumulators and drain buffer
+// ============================================================================
+
+module evn_pool_acc
+  import evn_pkg::*;
+  import evn_pool_pkg::*;
+#(
+    parameter int MAX_CHUNKS = 4
+) (
+    input  logic                                                           i_clk,
+    input  logic                                                           i_rst_n,
+    input  logic                                                           i_step,
+    input  logic                                                           i_rotate,
+    input  logic                                                           i_first,
+    input  logic                                                           i_last,
+    input  logic                                                           i_close,
+    input  logic                                                           i_keep,
+    input  logic                                                           i_job_last,
+    input  logic  [             SLOT_W-1:0]                                i_slot,
+    input  logic  [           CHUNKS_W-1:0]                                i_chunks,
+    input  logic  [              BEATS_W:0]                                i_beats,
+    input  logic  [              PIPES-1:0]                                i_present,
+    input  logic  [              PIPES-1:0][CHUNK_ELEMS-1:0][NIBBLE_W-1:0] i_q,
+    input  prep_t [              PIPES-1:0]                                i_prep,
+    output logic                                                           o_bag_valid,
+    output bag_t                                                           o_bag,
+    input  logic  [$clog2(CHUNK_BEATS)-1:0]                                i_drain_beat,
+    input  logic                                                           i_drain_pop,
+    output acc_t  [         BEAT_ELEMS-1:0]                                o_drain
+);
+
+  localparam int DRAIN_DEPTH = MAX_CHUNKS;
+  localparam int DRAIN_PTR_W = (DRAIN_DEPTH > 1) ? $clog2(DRAIN_DEPTH) : 1;
+  localparam int DRAIN_CNT_W = $clog2(DRAIN_DEPTH + 1);
+
+  // ==========================================================================
+  // Segmented add
+  // ==========================================================================
+  // Three operands are compressed, then each 26-bit segment adds on its own
+  // with the carry that the segment below produced in the previous update.
+  function automatic acc_t accumulate(input acc_t acc, input logic [ACC_W-1:0] term0,
+                                      input logic [ACC_W-1:0] term1);
+    logic [ACC_W-1:0] sum_bits;
+    logic [ACC_W-1:0] carry_bits;
+    acc_t             result;
+    sum_bits   = acc.value ^ term0 ^ term1;
+    carry_bits = ((acc.value & term0) | (acc.value & term1) | (term0 & term1)) << 1;
+    result     = acc;
+    for (int s = 0; s < SEGS; s++) begin
+      logic [SEG_W:0] seg;
+      logic           carry_in;
+      carry_in = (s == 0) ? 1'b0 : acc.carry[s];
+      seg = (SEG_W + 1)'(sum_bits[s*SEG_W+:SEG_W]) + (SEG_W + 1)'(carry_bits[s*SEG_W+:SEG_W])
+          + (SEG_W + 1)'(carry_in);
+      result.value[s*SEG_W+:SEG_W] = seg[SEG_W-1:0];
+      if (s < SEGS - 1) begin
+        result.carry[s+1] = seg[SEG_W];
+      end
+    end
+    return result;
+  endfunction
+
+  // place a two-segment window at segment k, sign filled above
+  function automatic logic [ACC_W-1:0] place(input logic [WINDOW_W-1:0] window,
+                                             input logic [1:0] segment);
+    logic [ACC_W-1:0] term;
+    for (int s = 0; s < SEGS; s++) begin
+      if (s < 32'(segment)) begin
+        term[s*SEG_W+:SEG_W] = '0;
+      end else if (s == 32'(segment)) begin
+        term[s*SEG_W+:SEG_W] = window[SEG_W-1:0];
+      end else if (s == 32'(segment) + 1) begin
+        term[s*SEG_W+:SEG_W] = window[WINDOW_W-1:SEG_W];
+      end else begin
+        term[s*SEG_W+:SEG_W] = {SEG_W{window[WINDOW_W-1]}};
+      end
+    end
+    return term;
+  endfunction
+
+  // ==========================================================================
+  // Element accumulators
+  // ==========================================================================
+  // Chunk 0 of the row pair is always in work_r[0]. After each update the
+  // chunks rotate, so a row takes the chunks in order with no read mux. A
+  // fresh chunk reads as zero, which clears it without a write at bag end.
+  acc_t [ MAX_CHUNKS-1:0][CHUNK_ELEMS-1:0] work_r;
+  logic [ MAX_CHUNKS-1:0]                  fresh_r;
+  acc_t [CHUNK_ELEMS-1:0]                  updated;
+
+  always_comb begin
+    for (int i = 0; i < CHUNK_ELEMS; i++) begin
+      acc_t             acc;
+      logic [ACC_W-1:0] term0;
+      logic [ACC_W-1:0] term1;
+      acc   = fresh_r[0] ? '0 : work_r[0][i];
+      term0 = '0;
+      term1 = '0;
+      if (i_present[0]) begin
+        term0 = place(i_prep[0].multiple[i_q[0][i]], i_prep[0].segment);
+      end
+      if (i_present[1]) begin
+        term1 = place(i_prep[1].multiple[i_q[1][i]], i_prep[1].segment);
+      end
+      updated[i] = accumulate(acc, term0, term1);
+      for (int p = 0; p < PIPES; p++) begin
+        if (i_present[p] && i_prep[p].a_inf) begin
+          if (i_q[p][i] == '0) begin
+            updated[i].nan = 1'b1;
+          end else if (i_prep[p].a_neg) begin
+            updated[i].ninf = 1'b1;
+          end else begin
+            updated[i].pinf = 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_step && i_rotate) begin
+      for (int c = 0; c < MAX_CHUNKS; c++) begin
+        if (c == 32'(i_chunks) - 1) begin
+          work_r[c] <= updated;
+        end else if (c + 1 < MAX_CHUNKS && c < 32'(i_chunks) - 1) begin
+          work_r[c] <= work_r[c+1];
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      fresh_r <= '1;
+    end else if (i_step && i_rotate) begin
+      for (int c = 0; c < MAX_CHUNKS; c++) begin
+        if (c == 32'(i_chunks) - 1) begin
+          fresh_r[c] <= i_close;
+        end else if (c + 1 < MAX_CHUNKS && c < 32'(i_chunks) - 1) begin
+          fresh_r[c] <= fresh_r[c+1];
+        end
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Bias sum and bag flags
+  // ==========================================================================
+  acc_t bias_r;
+  acc_t bias_nxt;
+
+  always_comb begin
+    logic [ACC_W-1:0] term0;
+    logic [ACC_W-1:0] term1;
+    term0    = i_present[0] ? i_prep[0].bias_term : '0;
+    term1    = i_present[1] ? i_prep[1].bias_term : '0;
+    bias_nxt = bias_r;
+    if (i_step && i_first) begin
+      bias_nxt = accumulate(bias_r, term0, term1);
+      for (int p = 0; p < PIPES; p++) begin
+        if (i_present[p]) begin
+          bias_nxt.nan  = bias_nxt.nan || i_prep[p].row_nan;
+          bias_nxt.pinf = bias_nxt.pinf || (i_prep[p].c_inf && !i_prep[p].c_neg);
+          bias_nxt.ninf = bias_nxt.ninf || (i_prep[p].c_inf && i_prep[p].c_neg);
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      bias_r <= '0;
+    end else if (i_step && i_last && i_close) begin
+      bias_r <= '0;
+    end else begin
+      bias_r <= bias_nxt;
+    end
+  end
+
+  assign o_bag_valid    = i_step && i_last && (i_keep || i_job_last);
+  assign o_bag.has_bag  = i_keep;
+  assign o_bag.job_end  = i_job_last;
+  assign o_bag.slot     = i_slot;
+  assign o_bag.beats    = i_beats;
+  assign o_bag.bias_sum = bias_nxt;
+
+  // ==========================================================================
+  // Drain buffer
+  // ==========================================================================
+  // Space is reserved by the scheduler before a closing pair starts.
+  acc_t [DRAIN_DEPTH-1:0][CHUNK_ELEMS-1:0] drain_r;
+  logic [DRAIN_PTR_W-1:0]                  drain_wr_r;
+  logic [DRAIN_PTR_W-1:0]                  drain_rd_r;
+  logic [DRAIN_CNT_W-1:0]                  drain_count_r;
+  logic                                    drain_push;
+
+  assign drain_push = i_step && i_rotate && i_close && i_keep;
+
+  function automatic logic [DRAIN_PTR_W-1:0] drain_next(input logic [DRAIN_PTR_W-1:0] ptr);
+    return (32'(ptr) == DRAIN_DEPTH - 1) ? '0 : ptr + DRAIN_PTR_W'(1);
+  endfunction
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      drain_wr_r    <= '0;
+      drain_rd_r    <= '0;
+      drain_count_r <= '0;
+    end else begin
+      if (drain_push) begin
+        drain_wr_r <= drain_next(drain_wr_r);
+      end
+      if (i_drain_pop) begin
+        drain_rd_r <= drain_next(drain_rd_r);
+      end
+      drain_count_r <= drain_count_r + DRAIN_CNT_W'(drain_push) - DRAIN_CNT_W'(i_drain_pop);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (drain_push) begin
+      drain_r[drain_wr_r] <= updated;
+    end
+  end
+
+  always_comb begin
+    for (int e = 0; e < BEAT_ELEMS; e++) begin
+      o_drain[e] = drain_r[drain_rd_r][32'(i_drain_beat)*BEAT_ELEMS+e];
+    end
+  end
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+`ifndef SYNTHESIS
+  a_drain_overflow :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    drain_push |-> drain_count_r < DRAIN_CNT_W'(DRAIN_DEPTH) || i_drain_pop);
+  a_drain_underflow :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_drain_pop |-> drain_count_r != '0);
+  a_chunks_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_step && i_rotate |-> i_chunks != '0 && 32'(i_chunks) <= MAX_CHUNKS);
+`endif
+
+endmodule

@@ -1,0 +1,158 @@
+// ============================================================================
+// evn_pool_prep.sv : row constants and aligned multiples of a
+// ============================================================================
+
+module evn_pool_prep
+  import evn_pkg::*;
+  import evn_pool_pkg::*;
+(
+    input  logic               i_clk,
+    input  logic  [FP16_W-1:0] i_scale,
+    input  logic  [FP16_W-1:0] i_bias,
+    input  logic  [FP16_W-1:0] i_weight,
+    output prep_t              o_prep
+);
+
+  localparam int EXP_W = 5;
+
+  typedef struct packed {
+    logic             neg;
+    logic [EXP_W-1:0] exp;
+    logic [SIG_W-1:0] sig;
+    logic             zero;
+    logic infinite;
+    logic             nan;
+  } half_t;
+
+  function automatic half_t unpack_half(input logic [FP16_W-1:0] value);
+    half_t h;
+    h.neg = value[15];
+    h.exp = (value[14:10] == '0) ? EXP_W'(1) : value[14:10];
+    h.sig = {value[14:10] != '0, value[9:0]};
+    h.zero = (value[14:0] == '0);
+    h.infinite = (value[14:10] == '1) && (value[9:0] == '0);
+    h.nan = (value[14:10] == '1) && (value[9:0] != '0);
+    return h;
+  endfunction
+
+  // ==========================================================================
+  // Stage 1: products
+  // ==========================================================================
+  // An FP16 product has at most 22 significant bits, so w*s and w*b are exact
+  // in FP32. They are kept as integer significand and shift from 2^-48.
+  typedef struct packed {
+    logic [PROD_W-1:0]  prod;
+    logic [SHIFT_W-1:0] shift;
+    logic               neg;
+    logic infinite;
+    logic               nan;
+  } product_t;
+
+  function automatic product_t multiply(input half_t x, input half_t y);
+    product_t p;
+    p.prod = PROD_W'(x.sig) * PROD_W'(y.sig);
+    p.shift = SHIFT_W'(x.exp) + SHIFT_W'(y.exp) - SHIFT_W'(2);
+    p.neg = x.neg ^ y.neg;
+    p.nan = x.nan || y.nan || (x.infinite && y.zero) || (x.zero && y.infinite);
+    p.infinite = !p.nan && (x.infinite || y.infinite);
+    return p;
+  endfunction
+
+  product_t a_s2_r;
+  product_t c_s2_r;
+
+  always_ff @(posedge i_clk) begin
+    a_s2_r <= multiply(unpack_half(i_weight), unpack_half(i_scale));
+    c_s2_r <= multiply(unpack_half(i_weight), unpack_half(i_bias));
+  end
+
+  // ==========================================================================
+  // Stage 2: odd multiples, alignment split and bias term
+  // ==========================================================================
+  logic signed [MULT_W-1:0] a1_s3_r;
+  logic signed [MULT_W-1:0] a3_s3_r;
+  logic signed [MULT_W-1:0] a5_s3_r;
+  logic signed [MULT_W-1:0] a7_s3_r;
+  logic signed [MULT_W-1:0] a9_s3_r;
+  logic signed [MULT_W-1:0] a15_s3_r;
+  logic        [       4:0] offset_s3_r;
+  logic        [       1:0] segment_s3_r;
+  logic                     a_inf_s3_r;
+  logic                     a_neg_s3_r;
+  logic                     row_nan_s3_r;
+  logic                     c_inf_s3_r;
+  logic                     c_neg_s3_r;
+  logic        [ ACC_W-1:0] bias_s3_r;
+
+  always_ff @(posedge i_clk) begin
+    logic signed [MULT_W-1:0] a;
+    logic signed [ ACC_W-1:0] c;
+
+    a = '0;
+    if (!a_s2_r.infinite && !a_s2_r.nan) begin
+      a = a_s2_r.neg ? -MULT_W'(a_s2_r.prod) : MULT_W'(a_s2_r.prod);
+    end
+    a1_s3_r  <= a;
+    a3_s3_r  <= a + (a <<< 1);
+    a5_s3_r  <= a + (a <<< 2);
+    a7_s3_r  <= (a <<< 3) - a;
+    a9_s3_r  <= (a <<< 3) + a;
+    a15_s3_r <= (a <<< 4) - a;
+
+    if (a_s2_r.shift >= SHIFT_W'(2 * SEG_W)) begin
+      segment_s3_r <= 2'd2;
+      offset_s3_r  <= 5'(a_s2_r.shift - SHIFT_W'(2 * SEG_W));
+    end else if (a_s2_r.shift >= SHIFT_W'(SEG_W)) begin
+      segment_s3_r <= 2'd1;
+      offset_s3_r  <= 5'(a_s2_r.shift - SHIFT_W'(SEG_W));
+    end else begin
+      segment_s3_r <= 2'd0;
+      offset_s3_r  <= 5'(a_s2_r.shift);
+    end
+
+    c = '0;
+    if (!c_s2_r.infinite && !c_s2_r.nan) begin
+      c = c_s2_r.neg ? -ACC_W'(c_s2_r.prod) : ACC_W'(c_s2_r.prod);
+    end
+    bias_s3_r    <= c <<< c_s2_r.shift;
+    a_inf_s3_r   <= a_s2_r.infinite;
+    a_neg_s3_r   <= a_s2_r.neg;
+    row_nan_s3_r <= a_s2_r.nan || c_s2_r.nan;
+    c_inf_s3_r   <= c_s2_r.infinite;
+    c_neg_s3_r   <= c_s2_r.neg;
+  end
+
+  // ==========================================================================
+  // Stage 3: all sixteen multiples, aligned within two segments
+  // ==========================================================================
+  always_ff @(posedge i_clk) begin
+    logic signed [MULTIPLES-1:0][MULT_W-1:0] m;
+    m[0]  = '0;
+    m[1]  = a1_s3_r;
+    m[2]  = a1_s3_r <<< 1;
+    m[3]  = a3_s3_r;
+    m[4]  = a1_s3_r <<< 2;
+    m[5]  = a5_s3_r;
+    m[6]  = a3_s3_r <<< 1;
+    m[7]  = a7_s3_r;
+    m[8]  = a1_s3_r <<< 3;
+    m[9]  = a9_s3_r;
+    m[10] = a5_s3_r <<< 1;
+    m[11] = a9_s3_r + (a1_s3_r <<< 1);
+    m[12] = a3_s3_r <<< 2;
+    m[13] = a9_s3_r + (a1_s3_r <<< 2);
+    m[14] = a7_s3_r <<< 1;
+    m[15] = a15_s3_r;
+    for (int q = 0; q < MULTIPLES; q++) begin
+      o_prep.multiple[q] <= WINDOW_W'($signed(m[q])) << offset_s3_r;
+    end
+    o_prep.segment   <= segment_s3_r;
+    o_prep.a_inf     <= a_inf_s3_r;
+    o_prep.a_neg     <= a_neg_s3_r;
+    o_prep.row_nan   <= row_nan_s3_r;
+    o_prep.c_inf     <= c_inf_s3_r;
+    o_prep.c_neg     <= c_neg_s3_r;
+    o_prep.bias_term <= bias_s3_r;
+  end
+
+endmodule
