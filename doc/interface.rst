@@ -279,11 +279,13 @@ fixed-point accumulator with its least significant bit at 2^-48 and enough
 integer bits for 65,535 terms. At the end of the bag the exact sum is rounded
 once to FP16, round to nearest even, with subnormal results and overflow to
 infinity. An exact zero gives +0.0, so an empty bag gives +0.0 in every
-element.
+element. A sum that is not zero but rounds to zero keeps its sign, so a tiny
+negative sum gives -0.0 (0x8000).
 
 Special values follow IEEE rules through per-element flags. A term is NaN
-when ``s``, ``b`` or ``w`` is NaN, when ``a`` is infinite and ``q`` is 0, or
-when an infinite ``a * q`` meets an infinite ``c`` of the other sign. An
+when ``s``, ``b`` or ``w`` is NaN, when ``w * s`` or ``w * b`` multiplies an
+infinity by zero, when ``a`` is infinite and ``q`` is 0, or when an infinite
+``a * q`` meets an infinite ``c`` of the other sign. An
 element whose terms include a NaN, or infinities of both signs, is the
 canonical quiet NaN 0x7E00. Otherwise an element with infinite terms of one
 sign is that infinity. Because nothing is rounded before the end, the result
