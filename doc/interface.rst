@@ -225,8 +225,9 @@ of position ``p`` is ``WGT[p]`` in weighted mode and 1.0 otherwise. The pooled
 vector of bag ``b`` is written as D FP16 values at ``OUT + 2 * D * b``.
 
 A descriptor error is reported, with nothing written, when the table id
-names an invalid table (5.1) or when an address is misaligned. A job with
-zero bags completes at once with status OK.
+names an invalid table (5.1) or when an address is misaligned. The weight
+address is checked only in weighted mode. A job with zero bags and a valid
+table completes at once with status OK.
 
 5.3 Completion record
 ---------------------
@@ -443,7 +444,11 @@ resource.
 
 The errors below are handled as stated. Only the bags before the first failing
 bag are written, so BAGS in the completion record says exactly which vectors
-are valid.
+are valid. When an error response covers several positions, ABORT_POS is the
+first position the failed beat covers. When several errors fall in one bag, an
+offset-read error is taken first, then a decreasing offset or an over-long
+bag, then the positions of the bag in order. FIRST_SKIP and SKIPS count the
+skips before ABORT_POS, including those in the aborted bag.
 
 =========================================== =====================================================
 Case                                        Outcome
@@ -509,8 +514,10 @@ lane. A token with ``has_row`` carries a range-checked index and its weight. A
 token without a row carries only flags: a skipped index, the end of an empty
 bag (``bag_first`` and ``bag_last``), the end of a dropped bag (``bag_last``
 and ``bag_drop``) or the end of a job with no further rows (``job_last``).
-Every job ends with exactly one token holding ``job_last``. ``seq`` counts
-tokens modulo 2^16.
+Every job ends with exactly one token holding ``job_last``, including a job
+with a descriptor error or no bags. ``seq`` counts tokens modulo 2^16 across
+jobs. In plain-sum mode the fetcher puts 1.0 (0x3C00) in the weight, and
+pooling always uses the token's weight.
 
 9.3 Reservation
 ---------------
@@ -567,7 +574,11 @@ bank has queued reads or writes) and ``drain``.
 The reorder buffer releases up to four lanes of ``rel_t`` per cycle in index
 order, lanes valid as a prefix, and ``rel_ready`` takes every valid lane. A
 lane holds one line, or for a token without a row a lane with ``has_line``
-low. ``row_first`` and ``row_last`` mark the row's first and last lane. The
+low and both ``row_first`` and ``row_last`` high. ``row_first`` and
+``row_last`` mark the row's first and last lane, and every lane carries its
+token's weight, flags, slot and sequence number. Four lanes carry 1.33 rows
+per cycle at D = 128 and 0.44 at D = 512, so pooling's own capacity of two
+and one half rows per cycle is measured with the lanes full. The
 pool unit emits ``vec_beat_t`` of 16 FP16 elements, ``first`` and ``last``
 marking a bag's vector, and a beat with ``job_end`` and no data after the last
 vector of each job.

@@ -1,0 +1,5 @@
+rtl/pkg/evn_pkg.sv
+-f rtl/common/common.f
+-f rtl/macros/macros.f
+-f rtl/rob/rob.f
+dv/unit/rob/tb_rob.sv
