@@ -30,7 +30,7 @@ all: lint test elab
 
 $(BUILD)/test/%.status: FORCE
 	@mkdir -p $(@D)
-	@if $(if $($*_CMD),$($*_CMD),$(call sim_cmd,$($*_FILES),$($*_C),$($*_TOP),$($*_SEED),$($*_ARGS),$($*_RANDSTATE))) \
+	@if ( $(if $($*_CMD),$($*_CMD),$(call sim_cmd,$($*_FILES),$($*_C),$($*_TOP),$($*_SEED),$($*_ARGS),$($*_RANDSTATE))) ) \
 	      > $(BUILD)/test/$*.log 2>&1 && grep -q '^TEST PASSED' $(BUILD)/test/$*.log; then \
 	    echo pass > $@; echo "PASS $*"; \
 	  else \
