@@ -1,0 +1,186 @@
+// ============================================================================
+// evn_stats.sv : cycle and channel counters, DRAM error status
+// ============================================================================
+
+module evn_stats
+  import evn_pkg::*;
+  import evn_reg_pkg::*;
+#(
+    parameter int NUM_CHANNELS = 4,
+    parameter int NUM_BANKS    = 16
+) (
+    input logic                            i_clk,
+    input logic                            i_rst_n,
+    input logic                            i_clear,
+    input chan_events_t [NUM_CHANNELS-1:0] i_chan_events,
+
+    // Counter reads
+    input  logic                   i_rd,
+    input  logic [AXIL_ADDR_W-1:0] i_rd_addr,
+    output logic [AXIL_DATA_W-1:0] o_rd_data,
+
+    // Sticky DRAM errors
+    input  logic i_clear_tag,
+    input  logic i_clear_lag,
+    output logic o_err_tag,
+    output logic o_err_lag,
+    output logic o_dram_error
+);
+
+  localparam int EVENTS = 6;
+
+  // ==========================================================================
+  // Cycle counter
+  // ==========================================================================
+  logic [63:0] cycles_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      cycles_r <= '0;
+    end else if (i_clear) begin
+      cycles_r <= '0;
+    end else begin
+      cycles_r <= cycles_r + 64'd1;
+    end
+  end
+
+  // ==========================================================================
+  // Channel counters
+  // ==========================================================================
+  logic [NUM_CHANNELS-1:0][   EVENTS-1:0][COUNTER_W-1:0] count_r;
+  logic [NUM_CHANNELS-1:0][NUM_BANKS-1:0][   OWED_W-1:0] max_owed_r;
+  logic [NUM_CHANNELS-1:0][   EVENTS-1:0]                event_hit;
+
+  always_comb begin
+    for (int c = 0; c < NUM_CHANNELS; c++) begin
+      event_hit[c][0] = i_chan_events[c].burst;
+      event_hit[c][1] = i_chan_events[c].ref_postponed;
+      event_hit[c][2] = i_chan_events[c].ref_forced;
+      event_hit[c][3] = i_chan_events[c].ref_ab;
+      event_hit[c][4] = i_chan_events[c].ref_pb;
+      event_hit[c][5] = i_chan_events[c].tag_error;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      count_r    <= '0;
+      max_owed_r <= '0;
+    end else if (i_clear) begin
+      count_r    <= '0;
+      max_owed_r <= '0;
+    end else begin
+      for (int c = 0; c < NUM_CHANNELS; c++) begin
+        for (int e = 0; e < EVENTS; e++) begin
+          if (event_hit[c][e]) begin
+            count_r[c][e] <= count_r[c][e] + COUNTER_W'(1);
+          end
+        end
+        for (int b = 0; b < NUM_BANKS; b++) begin
+          if ($signed(i_chan_events[c].owed[b]) > $signed(max_owed_r[c][b])) begin
+            max_owed_r[c][b] <= i_chan_events[c].owed[b];
+          end
+        end
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Sticky errors
+  // ==========================================================================
+  logic tag_event;
+  logic lag_event;
+  logic err_tag_r;
+  logic err_lag_r;
+  logic dram_error_r;
+
+  always_comb begin
+    tag_event = 1'b0;
+    lag_event = 1'b0;
+    for (int c = 0; c < NUM_CHANNELS; c++) begin
+      tag_event = tag_event || i_chan_events[c].tag_error;
+      lag_event = lag_event || i_chan_events[c].lag_error;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      err_tag_r    <= 1'b0;
+      err_lag_r    <= 1'b0;
+      dram_error_r <= 1'b0;
+    end else begin
+      err_tag_r    <= tag_event || (err_tag_r && !i_clear_tag);
+      err_lag_r    <= lag_event || (err_lag_r && !i_clear_lag);
+      dram_error_r <= tag_event || lag_event;
+    end
+  end
+
+  assign o_err_tag    = err_tag_r;
+  assign o_err_lag    = err_lag_r;
+  assign o_dram_error = dram_error_r;
+
+  // ==========================================================================
+  // Read port
+  // ==========================================================================
+  logic [AXIL_DATA_W-1:0] rd_data_r;
+  logic [            3:0] rd_chan;
+  logic [            7:0] rd_offset;
+  logic [AXIL_DATA_W-1:0] rd_value;
+
+  assign rd_chan   = i_rd_addr[11:8] - 4'd1;
+  assign rd_offset = i_rd_addr[7:0];
+
+  always_comb begin
+    rd_value = '0;
+    if (i_rd_addr == REG_CYCLES_LO) begin
+      rd_value = cycles_r[31:0];
+    end else if (i_rd_addr == REG_CYCLES_HI) begin
+      rd_value = cycles_r[63:32];
+    end else if ((i_rd_addr[15:12] == 4'h2) && (i_rd_addr[11:8] != 4'h0) &&
+                 (int'(rd_chan) < NUM_CHANNELS) && (i_rd_addr[1:0] == 2'b00)) begin
+      for (int c = 0; c < NUM_CHANNELS; c++) begin
+        if (rd_chan == 4'(c)) begin
+          for (int e = 0; e < EVENTS; e++) begin
+            if (rd_offset == 8'(4 * e)) begin
+              rd_value = count_r[c][e];
+            end
+          end
+          for (int b = 0; b < NUM_BANKS; b++) begin
+            if (rd_offset == 8'(CNT_MAX_LAG + 4 * b)) begin
+              rd_value = AXIL_DATA_W'($signed(max_owed_r[c][b]));
+            end
+          end
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rd_data_r <= '0;
+    end else if (i_rd) begin
+      rd_data_r <= rd_value;
+    end
+  end
+
+  assign o_rd_data = rd_data_r;
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+`ifndef SYNTHESIS
+  a_tag_sticky :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_err_tag && !i_clear_tag |=> o_err_tag);
+  a_lag_sticky :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_err_lag && !i_clear_lag |=> o_err_lag);
+  a_cycles_run :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+      i_rst_n
+  ) && !$past(
+      i_clear
+  ) |-> (cycles_r == $past(
+      cycles_r
+  ) + 64'd1));
+`endif
+
+endmodule
