@@ -463,9 +463,14 @@ bad table or misaligned address             DESC_ERROR, nothing written
 error response on a vector write            job completes with status bit 9 set; later vectors
                                             of the job are still written
 error response on a descriptor read or a    ring halts (STATUS.HALTED, ERROR bit, RING_ERROR
-completion write                            interrupt); jobs in flight still complete
+completion write                            interrupt); jobs in flight still complete, and a
+                                            failed record still advances CQ_TAIL
 host abort (CTRL.ABORT)                     see 8.4
 =========================================== =====================================================
+
+STATUS.HALTED is the OR of ERROR.DESC_READ and ERROR.CQ_WRITE. Clearing both
+bits resumes fetching at RING_HEAD. Clearing CTRL.ENABLE stops dispatch, and
+descriptors fetched but not yet dispatched are fetched again later.
 
 8.4 Host abort
 --------------
@@ -474,8 +479,9 @@ CTRL.ABORT ends every job that has been dispatched and has not completed.
 Fetching stops at once and CTRL.ENABLE is cleared. Rows in flight drain
 through the channels and the reorder buffer and are discarded. Every ended
 job gets its own completion record with status HOST_ABORT, in ring order,
-with BAGS counting the vectors whose writes completed before the abort. A
-vector write in progress when the abort arrives is completed. RING_HEAD then
+with BAGS counting the vectors whose write responses arrived before the
+abort. A vector write in progress when the abort arrives is completed but not
+counted. RING_HEAD then
 names the first entry that was not dispatched, and fetching resumes there when
 the host sets CTRL.ENABLE again. STATUS.ABORTING is set until the last record
 of an ended job has its response.
