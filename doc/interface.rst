@@ -324,7 +324,11 @@ waiting, and then runs until that condition has cleared, whatever the count.
 
 A bank that the refresh manager forces, or that holds a read older than the
 age cap for another row, completes only the piece in progress. Every other
-column command to that bank is held until it has been precharged.
+column command to that bank is held until it has been precharged. Where
+several aged reads wait for different rows of one bank, the oldest is served
+first. A read piece is issued with auto-precharge on its last burst unless
+another queued read or write hits the same row. A piece in progress is never
+held by a drain.
 
 7.3 Timing parameters
 ---------------------
@@ -340,8 +344,7 @@ Index     Name     From, to                                              Reset
 1         tRP      PRE to ACT or REFPB, same bank                        15
 2         tRAS     ACT to PRE, same bank                                 34
 3         tRC      ACT to ACT, same bank                                 48
-4         tRTP     RD to PRE, same bank (also RD with ap to the next ACT
-                   counts tRTP + tRP)                                    6
+4         tRTP     RD to PRE, same bank                                  6
 5         tWR      WR to PRE, same bank (WR with ap likewise)            28
 6         tRRD     ACT or REFPB to ACT or REFPB, any two banks           4
 7         tFAW     window holding at most four ACT or REFPB              20
@@ -362,6 +365,8 @@ Index     Name     From, to                                              Reset
 22        tREFI    all-bank refresh interval                             3120
 ========= ======== ===================================================== =======
 
+An auto-precharge starts at the later of tRTP after the RD (tWR after the WR)
+and tRAS after the bank's ACT, and the bank may be activated tRP after that.
 A command to a bank in refresh, in power-down or in self-refresh, other than
 the exit command, is illegal. ACT needs the bank closed, RD, WR and PRE need
 it open (PRE to a closed bank is illegal), and REFPB and REFAB need the bank,
@@ -553,7 +558,8 @@ fenced job waits on channel ``c``.
 9.5 Inside a channel
 --------------------
 
-The scheduler offers at most one column command (RD or WR) and one row
+Per-bank vectors are indexed by the flat bank number ``bg * (NUM_BANKS / 4)
++ ba``. The scheduler offers at most one column command (RD or WR) and one row
 command (ACT or PRE) per cycle. The refresh manager offers one command
 (PRE, PREAB, REFAB, REFPB, SRE, SRX, PDE or PDX) with a forced flag. The
 arbiter grants the offers that are legal in a slot of this cycle, in priority
@@ -570,7 +576,8 @@ scheduler's write-data RAM.
 
 The refresh manager drives ``act_block`` (no new ACT to the bank) and
 ``bank_force`` (finish the piece in progress, then no column command to the
-bank until it is precharged). The scheduler drives ``bank_busy`` (a piece has
+bank until it is precharged). Both are registered and apply from the cycle
+after they rise, so a piece may still start on the bank in that cycle. The scheduler drives ``bank_busy`` (a piece has
 issued some but not all of its bursts), ``rd_pending`` and ``wr_pending`` (the
 bank has queued reads or writes) and ``drain``.
 
