@@ -322,11 +322,12 @@ ends at the low watermark. A drain also starts when the read queue is empty,
 when a queued read waits on an older write to its row, or when a fenced job is
 waiting, and then runs until that condition has cleared, whatever the count.
 
-A bank that the refresh manager forces, or that holds a read older than the
-age cap for another row, completes only the piece in progress. Every other
+A bank that the refresh manager forces, or that holds a read or write older
+than the age cap for another row, completes only the piece in progress. Every other
 column command to that bank is held until it has been precharged. Where
-several aged reads wait for different rows of one bank, the oldest is served
-first. A read piece is issued with auto-precharge on its last burst unless
+several aged requests wait for different rows of one bank, the oldest is
+served first. A request older than the age cap is offered whatever the drain
+state. A read piece is issued with auto-precharge on its last burst unless
 another queued read or write hits the same row. A piece in progress is never
 held by a drain.
 
@@ -433,9 +434,10 @@ resource.
   accepted first is not defined. Software that needs a gather to see a
   whole update uses the fence.
 * The fence. A job with the fence bit enqueues no row until every window
-  burst accepted before the job was dispatched has been issued to DRAM. A
-  window write whose response was sent before the descriptor was fetched is
-  therefore visible to the job.
+  burst pushed to a channel write queue before the job was dispatched has
+  been issued to DRAM. A window write is answered only after all its bursts
+  have been pushed, so a write whose response was sent before the descriptor
+  was fetched is visible to the job.
 * Two window writes to one burst. They are performed in acceptance order,
   and the later one wins the bytes both strobe.
 * Concurrent jobs. Jobs only read engine memory, so they do not interact.
@@ -564,7 +566,10 @@ command (ACT or PRE) per cycle. The refresh manager offers one command
 (PRE, PREAB, REFAB, REFPB, SRE, SRX, PDE or PDX) with a forced flag. The
 arbiter grants the offers that are legal in a slot of this cycle, in priority
 order forced refresh, column, row, other refresh, and places them in the two
-slots. A grant means the command is issued in this cycle.
+slots. Offers granted in one cycle are checked against each other as well as
+against the timers, so no column command is granted to a bank that is
+precharged or refreshed in the same cycle. A grant means the command is issued
+in this cycle.
 
 The arbiter's ready bits (``rdy_act``, ``rdy_pre``, ``rdy_rd``, ``rdy_wr``,
 ``rdy_refpb`` per bank and ``rdy_refab``) are registered and include every
