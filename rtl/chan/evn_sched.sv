@@ -1,0 +1,546 @@
+// ============================================================================
+// evn_sched.sv : channel scheduler
+// ============================================================================
+
+module evn_sched
+  import evn_pkg::*;
+#(
+    parameter int NUM_BANKS = 16,
+    parameter int RQ_DEPTH  = 64,
+    parameter int WQ_DEPTH  = 64
+) (
+    input  logic                        i_clk,
+    input  logic                        i_rst_n,
+    input  sched_cfg_t                  i_cfg,
+    input  logic                        i_rd_valid,
+    input  rd_piece_t                   i_rd,
+    output logic                        o_rd_credit,
+    input  logic                        i_wr_valid,
+    input  wr_burst_t                   i_wr,
+    output logic                        o_wr_credit,
+    input  logic                        i_fence_wait,
+    output logic                        o_col_valid,
+    output phy_cmd_t                    o_col,
+    input  logic                        i_col_grant,
+    output logic                        o_row_valid,
+    output phy_cmd_t                    o_row,
+    input  logic                        i_row_grant,
+    output logic       [    LINE_W-1:0] o_wr_data,
+    output logic       [LINE_BYTES-1:0] o_wr_mask,
+    input  logic       [ NUM_BANKS-1:0] i_rdy_act,
+    input  logic       [ NUM_BANKS-1:0] i_rdy_pre,
+    input  logic       [ NUM_BANKS-1:0] i_rdy_rd,
+    input  logic       [ NUM_BANKS-1:0] i_rdy_wr,
+    input  logic       [           1:0] i_issue_valid,
+    input  phy_cmd_t   [           1:0] i_issue,
+    input  logic       [ NUM_BANKS-1:0] i_act_block,
+    input  logic       [ NUM_BANKS-1:0] i_bank_force,
+    output logic       [ NUM_BANKS-1:0] o_bank_busy,
+    output logic       [ NUM_BANKS-1:0] o_rd_pending,
+    output logic       [ NUM_BANKS-1:0] o_wr_pending,
+    output logic                        o_drain
+);
+
+  localparam int RQ_IDX_W = $clog2(RQ_DEPTH);
+  localparam int WQ_IDX_W = $clog2(WQ_DEPTH);
+  localparam int BANK_IDX_W = $clog2(NUM_BANKS);
+  localparam int AGE_W = 16;
+  localparam int RQ_COUNT_W = $clog2(RQ_DEPTH + 1);
+  localparam int WQ_COUNT_W = $clog2(WQ_DEPTH + 1);
+  localparam int MARK_W = 7;
+
+  // ==========================================================================
+  // Bank state
+  // ==========================================================================
+  logic [          1:0]                 act_valid;
+  logic [          1:0][BANK_IDX_W-1:0] act_bank;
+  logic [          1:0][     ROW_W-1:0] act_row;
+  logic [NUM_BANKS-1:0]                 close;
+  logic [NUM_BANKS-1:0]                 open;
+  logic [NUM_BANKS-1:0]                 open_nxt;
+  logic [NUM_BANKS-1:0][     ROW_W-1:0] row_nxt;
+  logic [NUM_BANKS-1:0]                 touched;
+
+  evn_sched_bank #(
+      .NUM_BANKS(NUM_BANKS)
+  ) u_bank (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_issue_valid(i_issue_valid),
+      .i_issue      (i_issue),
+      .o_act_valid  (act_valid),
+      .o_act_bank   (act_bank),
+      .o_act_row    (act_row),
+      .o_close      (close),
+      .o_open       (open),
+      .o_open_nxt   (open_nxt),
+      .o_row_nxt    (row_nxt),
+      .o_touched    (touched)
+  );
+
+  // ==========================================================================
+  // Queue views
+  // ==========================================================================
+  logic                                  rq_credit;
+  logic [RQ_COUNT_W-1:0]                 rq_count;
+  logic [RQ_COUNT_W-1:0]                 rq_count_nxt;
+  logic [  RQ_DEPTH-1:0]                 rq_valid;
+  logic [  RQ_DEPTH-1:0]                 rq_started;
+  logic [  RQ_DEPTH-1:0][BANK_IDX_W-1:0] rq_bank;
+  logic [  RQ_DEPTH-1:0][     ROW_W-1:0] rq_row;
+  logic [  RQ_DEPTH-1:0]                 rq_waiting;
+  logic [  RQ_DEPTH-1:0][     AGE_W-1:0] rq_age;
+  logic [  RQ_DEPTH-1:0]                 rq_blocking;
+  logic [ NUM_BANKS-1:0]                 rq_pending;
+  logic [ NUM_BANKS-1:0]                 rq_busy;
+  logic [ NUM_BANKS-1:0]                 rq_hit_one;
+  logic [ NUM_BANKS-1:0]                 rq_hit_two;
+  logic [ NUM_BANKS-1:0]                 rq_over_miss;
+  logic [ NUM_BANKS-1:0]                 rq_over_hit;
+  logic [ NUM_BANKS-1:0]                 rq_hit_ready;
+
+  logic                                  wq_credit;
+  logic [WQ_COUNT_W-1:0]                 wq_count;
+  logic [WQ_COUNT_W-1:0]                 wq_count_nxt;
+  logic [  WQ_IDX_W-1:0]                 wq_push_idx;
+  logic [BANK_IDX_W-1:0]                 wq_push_bank;
+  logic [  WQ_DEPTH-1:0]                 wq_valid;
+  logic [  WQ_DEPTH-1:0][BANK_IDX_W-1:0] wq_bank;
+  logic [  WQ_DEPTH-1:0][     ROW_W-1:0] wq_row;
+  logic [ NUM_BANKS-1:0]                 wq_pending;
+  logic [ NUM_BANKS-1:0]                 wq_hit_one;
+  logic [ NUM_BANKS-1:0]                 wq_hit_two;
+  logic [ NUM_BANKS-1:0]                 wq_over_miss;
+  logic [ NUM_BANKS-1:0]                 wq_over_hit;
+  logic [ NUM_BANKS-1:0]                 wq_hit_ready;
+
+  // First-stage candidates
+  logic [           3:0]                 rd_col_valid;
+  logic [           3:0][  RQ_IDX_W-1:0] rd_col_idx;
+  logic [           3:0][BANK_IDX_W-1:0] rd_col_bank;
+  logic [           3:0][     COL_W-1:0] rd_col_col;
+  logic [           3:0][ROB_LINE_W-1:0] rd_col_tag;
+  logic [           3:0][  NBURST_W-1:0] rd_col_left;
+  logic [           3:0]                 rd_col_started;
+  logic [           3:0][     AGE_W-1:0] rd_col_age;
+  logic [           3:0]                 rd_col_over;
+  logic [           3:0]                 rd_row_valid;
+  logic [           3:0][BANK_IDX_W-1:0] rd_row_bank;
+  logic [           3:0][     ROW_W-1:0] rd_row_row;
+  logic [           3:0][     AGE_W-1:0] rd_row_age;
+  logic [           3:0]                 wr_col_valid;
+  logic [           3:0][  WQ_IDX_W-1:0] wr_col_idx;
+  logic [           3:0][BANK_IDX_W-1:0] wr_col_bank;
+  logic [           3:0][     COL_W-1:0] wr_col_col;
+  logic [           3:0][     AGE_W-1:0] wr_col_age;
+  logic [           3:0]                 wr_col_over;
+  logic [           3:0]                 wr_row_valid;
+  logic [           3:0][BANK_IDX_W-1:0] wr_row_bank;
+  logic [           3:0][     ROW_W-1:0] wr_row_row;
+  logic [           3:0][     AGE_W-1:0] wr_row_age;
+
+  // Second-stage issue
+  logic                                  rd_issue;
+  logic [  RQ_IDX_W-1:0]                 rd_issue_idx;
+  logic                                  rd_issue_last;
+  logic [     COL_W-1:0]                 rd_issue_col;
+  logic [ROB_LINE_W-1:0]                 rd_issue_tag;
+  logic [  NBURST_W-1:0]                 rd_issue_left;
+  logic                                  rd_finish;
+  logic                                  wr_read;
+  logic [  WQ_IDX_W-1:0]                 wr_read_idx;
+  logic                                  wr_issue;
+
+  assign rd_finish = rd_issue && rd_issue_last;
+
+  // ==========================================================================
+  // Write drain
+  // ==========================================================================
+  // A drain begun at the high watermark runs to the low watermark. The other
+  // causes hold the drain only while they last, whatever the count. The state
+  // is formed from the next queue counts, so it matches the count in the cycle
+  // it is used.
+  logic drain_r;
+  logic high_r;
+  logic high_nxt;
+  logic read_waits;
+
+  assign read_waits = |(rq_valid & rq_waiting);
+  assign high_nxt   = (wq_count_nxt != '0)
+                      && ((MARK_W'(wq_count_nxt) >= i_cfg.wq_high)
+                          || (high_r && (MARK_W'(wq_count_nxt) > i_cfg.wq_low)));
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      high_r  <= 1'b0;
+      drain_r <= 1'b0;
+    end else begin
+      high_r <= high_nxt;
+      drain_r <= (wq_count_nxt != '0)
+                 && (high_nxt || (rq_count_nxt == '0) || read_waits || i_fence_wait);
+    end
+  end
+
+  assign o_drain = drain_r;
+
+  // ==========================================================================
+  // First-stage bank controls
+  // ==========================================================================
+  // A bank is withheld from column commands, bar pieces in progress, while the
+  // refresh manager forces it or a request past the age cap needs another row.
+  logic [NUM_BANKS-1:0] conflict_r;
+  logic [NUM_BANKS-1:0] hit_ready_r;
+  logic [NUM_BANKS-1:0] keep_open_r;
+  logic [NUM_BANKS-1:0] busy_r;
+  logic [NUM_BANKS-1:0] withhold;
+  logic [NUM_BANKS-1:0] rowable;
+
+  // The conflict is raised only once no request past the cap hits the open
+  // row, and it holds until the bank closes. Raising it while an old hit
+  // remains would precharge the row that the oldest request just opened.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      conflict_r  <= '0;
+      hit_ready_r <= '0;
+      keep_open_r <= '0;
+      busy_r      <= '0;
+    end else begin
+      conflict_r  <= open_nxt & (conflict_r
+                                 | (open & (rq_over_miss | wq_over_miss)
+                                    & ~rq_over_hit & ~wq_over_hit));
+      hit_ready_r <= rq_hit_ready | wq_hit_ready;
+      keep_open_r <= rq_hit_two | wq_hit_two | (rq_hit_one & wq_hit_one);
+      busy_r <= rq_busy;
+    end
+  end
+
+  // The second stage holds a forced bank from the cycle the force rises. The
+  // first stage ran before the force, and a stale row hit would otherwise meet
+  // the refresh manager's precharge in the same cycle.
+  assign withhold = i_bank_force | conflict_r;
+
+  // Busy is taken a cycle late for timing. The second stage masks a precharge
+  // to the bank of either of the last two column grants to cover it. A forced
+  // bank is left to the refresh manager, which issues its precharge.
+  assign rowable = (open & ~busy_r & ~hit_ready_r & ~i_bank_force & i_rdy_pre)
+                   | (~open & i_rdy_act & ~i_act_block);
+
+  // ==========================================================================
+  // Read queue
+  // ==========================================================================
+  evn_sched_rdq #(
+      .NUM_BANKS(NUM_BANKS),
+      .DEPTH    (RQ_DEPTH),
+      .WQ_DEPTH (WQ_DEPTH)
+  ) u_rdq (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_age_cap     (i_cfg.age_cap),
+      .i_drain       (drain_r),
+      .i_push        (i_rd_valid),
+      .i_piece       (i_rd),
+      .o_credit      (rq_credit),
+      .o_count       (rq_count),
+      .o_count_nxt   (rq_count_nxt),
+      .i_open_nxt    (open_nxt),
+      .i_row_nxt     (row_nxt),
+      .i_act_valid   (act_valid),
+      .i_act_bank    (act_bank),
+      .i_act_row     (act_row),
+      .i_close       (close),
+      .i_wq_valid    (wq_valid),
+      .i_wq_bank     (wq_bank),
+      .i_wq_row      (wq_row),
+      .i_wq_push     (i_wr_valid),
+      .i_wq_push_idx (wq_push_idx),
+      .i_wq_push_bank(wq_push_bank),
+      .i_wq_push_row (i_wr.row),
+      .i_wq_issue    (wr_issue),
+      .i_wq_issue_idx(wr_read_idx),
+      .i_blocking    (rq_blocking),
+      .i_withhold    (withhold),
+      .i_rowable     (rowable),
+      .o_col_valid   (rd_col_valid),
+      .o_col_idx     (rd_col_idx),
+      .o_col_bank    (rd_col_bank),
+      .o_col_col     (rd_col_col),
+      .o_col_tag     (rd_col_tag),
+      .o_col_left    (rd_col_left),
+      .o_col_started (rd_col_started),
+      .o_col_age     (rd_col_age),
+      .o_col_over    (rd_col_over),
+      .o_row_valid   (rd_row_valid),
+      .o_row_bank    (rd_row_bank),
+      .o_row_row     (rd_row_row),
+      .o_row_age     (rd_row_age),
+      .i_issue       (rd_issue),
+      .i_issue_idx   (rd_issue_idx),
+      .i_issue_last  (rd_issue_last),
+      .i_issue_col   (rd_issue_col),
+      .i_issue_tag   (rd_issue_tag),
+      .i_issue_left  (rd_issue_left),
+      .o_valid       (rq_valid),
+      .o_started     (rq_started),
+      .o_bank        (rq_bank),
+      .o_row         (rq_row),
+      .o_waiting     (rq_waiting),
+      .o_age         (rq_age),
+      .o_pending     (rq_pending),
+      .o_busy        (rq_busy),
+      .o_hit_one     (rq_hit_one),
+      .o_hit_two     (rq_hit_two),
+      .o_over_miss   (rq_over_miss),
+      .o_over_hit    (rq_over_hit),
+      .o_hit_ready   (rq_hit_ready)
+  );
+
+  // ==========================================================================
+  // Write queue
+  // ==========================================================================
+  evn_sched_wrq #(
+      .NUM_BANKS(NUM_BANKS),
+      .DEPTH    (WQ_DEPTH),
+      .RQ_DEPTH (RQ_DEPTH)
+  ) u_wrq (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_age_cap      (i_cfg.age_cap),
+      .i_drain        (drain_r),
+      .i_push         (i_wr_valid),
+      .i_burst        (i_wr),
+      .o_credit       (wq_credit),
+      .o_count        (wq_count),
+      .o_count_nxt    (wq_count_nxt),
+      .o_push_idx     (wq_push_idx),
+      .o_push_bank    (wq_push_bank),
+      .i_open_nxt     (open_nxt),
+      .i_row_nxt      (row_nxt),
+      .i_act_valid    (act_valid),
+      .i_act_bank     (act_bank),
+      .i_act_row      (act_row),
+      .i_close        (close),
+      .i_rq_valid     (rq_valid),
+      .i_rq_bank      (rq_bank),
+      .i_rq_row       (rq_row),
+      .i_rq_finish    (rd_finish),
+      .i_rq_finish_idx(rd_issue_idx),
+      .o_blocking     (rq_blocking),
+      .i_withhold     (withhold),
+      .i_rowable      (rowable),
+      .o_col_valid    (wr_col_valid),
+      .o_col_idx      (wr_col_idx),
+      .o_col_bank     (wr_col_bank),
+      .o_col_col      (wr_col_col),
+      .o_col_age      (wr_col_age),
+      .o_col_over     (wr_col_over),
+      .o_row_valid    (wr_row_valid),
+      .o_row_bank     (wr_row_bank),
+      .o_row_row      (wr_row_row),
+      .o_row_age      (wr_row_age),
+      .i_data_read    (wr_read),
+      .i_data_idx     (wr_read_idx),
+      .i_issue        (wr_issue),
+      .i_issue_idx    (wr_read_idx),
+      .o_wr_data      (o_wr_data),
+      .o_wr_mask      (o_wr_mask),
+      .o_valid        (wq_valid),
+      .o_bank         (wq_bank),
+      .o_row          (wq_row),
+      .o_pending      (wq_pending),
+      .o_hit_one      (wq_hit_one),
+      .o_hit_two      (wq_hit_two),
+      .o_over_miss    (wq_over_miss),
+      .o_over_hit     (wq_over_hit),
+      .o_hit_ready    (wq_hit_ready)
+  );
+
+  // ==========================================================================
+  // Second pick stage
+  // ==========================================================================
+  evn_sched_pick #(
+      .NUM_BANKS(NUM_BANKS),
+      .RQ_DEPTH (RQ_DEPTH),
+      .WQ_DEPTH (WQ_DEPTH)
+  ) u_pick (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_rd_valid     (rd_col_valid),
+      .i_rd_idx       (rd_col_idx),
+      .i_rd_bank      (rd_col_bank),
+      .i_rd_col       (rd_col_col),
+      .i_rd_tag       (rd_col_tag),
+      .i_rd_left      (rd_col_left),
+      .i_rd_started   (rd_col_started),
+      .i_rd_age       (rd_col_age),
+      .i_rd_over      (rd_col_over),
+      .i_wr_valid     (wr_col_valid),
+      .i_wr_idx       (wr_col_idx),
+      .i_wr_bank      (wr_col_bank),
+      .i_wr_col       (wr_col_col),
+      .i_wr_age       (wr_col_age),
+      .i_wr_over      (wr_col_over),
+      .i_drain        (drain_r),
+      .i_row_valid    ({rd_row_valid, wr_row_valid}),
+      .i_row_bank     ({rd_row_bank, wr_row_bank}),
+      .i_row_row      ({rd_row_row, wr_row_row}),
+      .i_row_age      ({rd_row_age, wr_row_age}),
+      .i_open         (open),
+      .i_touched      (touched),
+      .i_keep_open    (keep_open_r),
+      .i_rdy_act      (i_rdy_act),
+      .i_rdy_pre      (i_rdy_pre),
+      .i_rdy_rd       (i_rdy_rd),
+      .i_rdy_wr       (i_rdy_wr),
+      .i_act_block    (i_act_block),
+      .i_withhold     (withhold),
+      .o_col_valid    (o_col_valid),
+      .o_col          (o_col),
+      .i_col_grant    (i_col_grant),
+      .o_row_valid    (o_row_valid),
+      .o_row          (o_row),
+      .i_row_grant    (i_row_grant),
+      .o_rd_issue     (rd_issue),
+      .o_rd_issue_idx (rd_issue_idx),
+      .o_rd_issue_last(rd_issue_last),
+      .o_rd_issue_col (rd_issue_col),
+      .o_rd_issue_tag (rd_issue_tag),
+      .o_rd_issue_left(rd_issue_left),
+      .o_wr_read      (wr_read),
+      .o_wr_read_idx  (wr_read_idx),
+      .o_wr_issue     (wr_issue)
+  );
+
+  // ==========================================================================
+  // Credits and bank status
+  // ==========================================================================
+  assign o_rd_credit  = rq_credit;
+  assign o_wr_credit  = wq_credit;
+  assign o_bank_busy  = rq_busy;
+  assign o_rd_pending = rq_pending;
+  assign o_wr_pending = wq_pending;
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+`ifndef SYNTHESIS
+  // Sender credit models
+  int rd_credits;
+  int wr_credits;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rd_credits <= RQ_DEPTH;
+      wr_credits <= WQ_DEPTH;
+    end else begin
+      rd_credits <= rd_credits - int'(i_rd_valid) + int'(o_rd_credit);
+      wr_credits <= wr_credits - int'(i_wr_valid) + int'(o_wr_credit);
+    end
+  end
+
+  a_rd_credits :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    rd_credits + int'(rq_count) + int'(o_rd_credit) == RQ_DEPTH);
+  a_wr_credits :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    wr_credits + int'(wq_count) + int'(o_wr_credit) == WQ_DEPTH);
+  a_rd_push_credit :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rd_valid |-> rd_credits > 0);
+  a_wr_push_credit :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_wr_valid |-> wr_credits > 0);
+  a_rq_depth :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(rq_count) <= RQ_DEPTH);
+  a_wq_depth :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(wq_count) <= WQ_DEPTH);
+
+  // Acceptance order per row, kept apart from the dependency matrices. A read
+  // and a write accepted in one cycle are ordered write first.
+  longint unsigned seq_r;
+  longint unsigned rd_seq       [RQ_DEPTH];
+  longint unsigned wr_seq       [WQ_DEPTH];
+  logic            rd_overtakes;
+  logic            wr_overtakes;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      seq_r <= 0;
+    end else begin
+      seq_r <= seq_r + 2;
+      if (i_wr_valid) begin
+        wr_seq[wq_push_idx] <= seq_r;
+      end
+      if (i_rd_valid) begin
+        rd_seq[u_rdq.alloc_idx] <= seq_r + 1;
+      end
+    end
+  end
+
+  always_comb begin
+    rd_overtakes = 1'b0;
+    wr_overtakes = 1'b0;
+    for (int w = 0; w < WQ_DEPTH; w++) begin
+      if (rd_issue && wq_valid[w] && (wq_bank[w] == rq_bank[rd_issue_idx])
+          && (wq_row[w] == rq_row[rd_issue_idx]) && (wr_seq[w] < rd_seq[rd_issue_idx])) begin
+        rd_overtakes = 1'b1;
+      end
+    end
+    for (int r = 0; r < RQ_DEPTH; r++) begin
+      if (wr_issue && rq_valid[r] && (rq_bank[r] == wq_bank[wr_read_idx])
+          && (rq_row[r] == wq_row[wr_read_idx]) && (rd_seq[r] < wr_seq[wr_read_idx])) begin
+        wr_overtakes = 1'b1;
+      end
+    end
+  end
+
+  a_read_after_write :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !rd_overtakes);
+  a_write_after_read :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !wr_overtakes);
+
+  // Age-cap progress: a column command never goes to a bank that is held for
+  // an older request or a forced refresh, unless it continues a piece in
+  // progress.
+  a_withhold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (o_col_valid && withhold[{o_col.bg, o_col.ba[BANK_IDX_W-BG_W-1:0]}])
+    |-> (o_col.cmd == CMD_RD && rq_started[rd_issue_idx]));
+
+  // Age-cap progress: the first stage never passes over an older ready read
+  // past the cap in the same bank group.
+  logic [3:0] cap_passed;
+
+  always_comb begin
+    for (int g = 0; g < 4; g++) begin
+      cap_passed[g] = 1'b0;
+      for (int e = 0; e < RQ_DEPTH; e++) begin
+        if (u_rdq.col_valid_nxt[g] && u_rdq.col_ok[e] && u_rdq.over_r[e]
+            && (rq_bank[e][BANK_IDX_W-1-:BG_W] == BG_W'(g))
+            && (rq_age[e] > u_rdq.col_age_nxt[g])) begin
+          cap_passed[g] = 1'b1;
+        end
+      end
+    end
+  end
+
+  a_cap_first :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) cap_passed == '0);
+
+  // Bank-busy report
+  logic                  busy_check_r;
+  logic [BANK_IDX_W-1:0] busy_bank_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      busy_check_r <= 1'b0;
+      busy_bank_r  <= '0;
+    end else begin
+      busy_check_r <= rd_issue && !rd_issue_last;
+      busy_bank_r  <= rq_bank[rd_issue_idx];
+    end
+  end
+
+  a_busy_started :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    busy_check_r |-> o_bank_busy[busy_bank_r]);
+`endif
+
+endmodule

@@ -1,0 +1,442 @@
+// ============================================================================
+// evn_sched_wrq.sv : scheduler write queue and first pick stage
+// ============================================================================
+
+module evn_sched_wrq
+  import evn_pkg::*;
+#(
+    parameter  int NUM_BANKS  = 16,
+    parameter  int DEPTH      = 64,
+    parameter  int RQ_DEPTH   = 64,
+    localparam int IDX_W      = $clog2(DEPTH),
+    localparam int RQ_IDX_W   = $clog2(RQ_DEPTH),
+    localparam int BANK_IDX_W = $clog2(NUM_BANKS),
+    localparam int BA_USED_W  = BANK_IDX_W - BG_W,
+    localparam int AGE_W      = 16,
+    localparam int COUNT_W    = $clog2(DEPTH + 1),
+    localparam int DATA_W     = LINE_W + LINE_BYTES
+) (
+    input logic             i_clk,
+    input logic             i_rst_n,
+    input logic [AGE_W-1:0] i_age_cap,
+    input logic             i_drain,
+
+    // Push and credit
+    input  logic                       i_push,
+    input  wr_burst_t                  i_burst,
+    output logic                       o_credit,
+    output logic      [   COUNT_W-1:0] o_count,
+    output logic      [   COUNT_W-1:0] o_count_nxt,
+    output logic      [     IDX_W-1:0] o_push_idx,
+    output logic      [BANK_IDX_W-1:0] o_push_bank,
+
+    // Bank state
+    input logic [NUM_BANKS-1:0]                 i_open_nxt,
+    input logic [NUM_BANKS-1:0][     ROW_W-1:0] i_row_nxt,
+    input logic [          1:0]                 i_act_valid,
+    input logic [          1:0][BANK_IDX_W-1:0] i_act_bank,
+    input logic [          1:0][     ROW_W-1:0] i_act_row,
+    input logic [NUM_BANKS-1:0]                 i_close,
+
+    // Read queue view
+    input  logic [RQ_DEPTH-1:0]                 i_rq_valid,
+    input  logic [RQ_DEPTH-1:0][BANK_IDX_W-1:0] i_rq_bank,
+    input  logic [RQ_DEPTH-1:0][     ROW_W-1:0] i_rq_row,
+    input  logic                                i_rq_finish,
+    input  logic [RQ_IDX_W-1:0]                 i_rq_finish_idx,
+    output logic [RQ_DEPTH-1:0]                 o_blocking,
+
+    // First pick stage controls
+    input logic [NUM_BANKS-1:0] i_withhold,
+    input logic [NUM_BANKS-1:0] i_rowable,
+
+    // Column candidates per bank group
+    output logic [3:0]                 o_col_valid,
+    output logic [3:0][     IDX_W-1:0] o_col_idx,
+    output logic [3:0][BANK_IDX_W-1:0] o_col_bank,
+    output logic [3:0][     COL_W-1:0] o_col_col,
+    output logic [3:0][     AGE_W-1:0] o_col_age,
+    output logic [3:0]                 o_col_over,
+
+    // Row candidates per bank group
+    output logic [3:0]                 o_row_valid,
+    output logic [3:0][BANK_IDX_W-1:0] o_row_bank,
+    output logic [3:0][     ROW_W-1:0] o_row_row,
+    output logic [3:0][     AGE_W-1:0] o_row_age,
+
+    // Burst issued by the second stage
+    input  logic                  i_data_read,
+    input  logic [     IDX_W-1:0] i_data_idx,
+    input  logic                  i_issue,
+    input  logic [     IDX_W-1:0] i_issue_idx,
+    output logic [    LINE_W-1:0] o_wr_data,
+    output logic [LINE_BYTES-1:0] o_wr_mask,
+
+    // Entry view
+    output logic [DEPTH-1:0]                 o_valid,
+    output logic [DEPTH-1:0][BANK_IDX_W-1:0] o_bank,
+    output logic [DEPTH-1:0][     ROW_W-1:0] o_row,
+
+    // Per-bank summaries
+    output logic [NUM_BANKS-1:0] o_pending,
+    output logic [NUM_BANKS-1:0] o_hit_one,
+    output logic [NUM_BANKS-1:0] o_hit_two,
+    output logic [NUM_BANKS-1:0] o_over_miss,
+    output logic [NUM_BANKS-1:0] o_over_hit,
+    output logic [NUM_BANKS-1:0] o_hit_ready
+);
+
+  // ==========================================================================
+  // Entries
+  // ==========================================================================
+  logic [     DEPTH-1:0]                 valid_r;
+  logic [     DEPTH-1:0][BANK_IDX_W-1:0] bank_r;
+  logic [     DEPTH-1:0][     ROW_W-1:0] row_r;
+  logic [     DEPTH-1:0][     COL_W-1:0] col_r;
+  logic [     DEPTH-1:0][     AGE_W-1:0] age_r;
+  logic [     DEPTH-1:0]                 over_r;
+  logic [     DEPTH-1:0]                 hit_r;
+  logic [     DEPTH-1:0][  RQ_DEPTH-1:0] dep_r;
+  logic [   COUNT_W-1:0]                 count_r;
+  logic                                  credit_r;
+
+  // ==========================================================================
+  // Allocation
+  // ==========================================================================
+  logic [     IDX_W-1:0]                 alloc_idx;
+  logic [BANK_IDX_W-1:0]                 push_bank;
+  logic                                  push_hit;
+
+  // Lowest free entry, isolated with a carry so the search is not a chain
+  logic [     DEPTH-1:0]                 free_first;
+
+  assign free_first = ~valid_r & (valid_r + 1'b1);
+
+  always_comb begin
+    alloc_idx = '0;
+    for (int e = 0; e < DEPTH; e++) begin
+      alloc_idx |= free_first[e] ? IDX_W'(e) : '0;
+    end
+  end
+
+  assign push_bank   = {i_burst.bg, i_burst.ba[BA_USED_W-1:0]};
+  assign push_hit    = i_open_nxt[push_bank] && (i_row_nxt[push_bank] == i_burst.row);
+  assign o_push_idx  = alloc_idx;
+  assign o_push_bank = push_bank;
+
+  // ==========================================================================
+  // Older reads to the same row
+  // ==========================================================================
+  // A read pushed in the same cycle counts as younger than the write.
+  logic [RQ_DEPTH-1:0] push_dep;
+
+  always_comb begin
+    for (int r = 0; r < RQ_DEPTH; r++) begin
+      push_dep[r] = i_rq_valid[r]
+                    && !(i_rq_finish && (i_rq_finish_idx == RQ_IDX_W'(r)))
+                    && (i_rq_bank[r] == push_bank)
+                    && (i_rq_row[r] == i_burst.row);
+    end
+  end
+
+  // ==========================================================================
+  // Entry update
+  // ==========================================================================
+  logic [DEPTH-1:0] hit_nxt;
+
+  always_comb begin
+    for (int e = 0; e < DEPTH; e++) begin
+      hit_nxt[e] = hit_r[e];
+      if (i_close[bank_r[e]]) begin
+        hit_nxt[e] = 1'b0;
+      end
+      for (int s = 0; s < 2; s++) begin
+        if (i_act_valid[s] && (i_act_bank[s] == bank_r[e])) begin
+          hit_nxt[e] = (i_act_row[s] == row_r[e]);
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      valid_r <= '0;
+      bank_r  <= '0;
+      row_r   <= '0;
+      col_r   <= '0;
+      age_r   <= '0;
+      over_r  <= '0;
+      hit_r   <= '0;
+      dep_r   <= '0;
+    end else begin
+      for (int e = 0; e < DEPTH; e++) begin
+        // Age and age cap
+        if (valid_r[e] && (age_r[e] != '1)) begin
+          age_r[e] <= age_r[e] + 1'b1;
+        end
+        over_r[e] <= valid_r[e] && (age_r[e] >= i_age_cap);
+        hit_r[e]  <= hit_nxt[e];
+
+        // Read piece finished
+        for (int r = 0; r < RQ_DEPTH; r++) begin
+          if (i_rq_finish && (i_rq_finish_idx == RQ_IDX_W'(r))) begin
+            dep_r[e][r] <= 1'b0;
+          end
+        end
+
+        // Burst issued
+        if (i_issue && (i_issue_idx == IDX_W'(e))) begin
+          valid_r[e] <= 1'b0;
+        end
+
+        // Push
+        if (i_push && (alloc_idx == IDX_W'(e))) begin
+          valid_r[e] <= 1'b1;
+          bank_r[e]  <= push_bank;
+          row_r[e]   <= i_burst.row;
+          col_r[e]   <= i_burst.col;
+          age_r[e]   <= '0;
+          over_r[e]  <= (i_age_cap == '0);
+          hit_r[e]   <= push_hit;
+          dep_r[e]   <= push_dep;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      count_r  <= '0;
+      credit_r <= 1'b0;
+    end else begin
+      count_r  <= o_count_nxt;
+      credit_r <= i_issue;
+    end
+  end
+
+  assign o_count_nxt = count_r + COUNT_W'(i_push) - COUNT_W'(i_issue);
+  assign o_credit    = credit_r;
+  assign o_count  = count_r;
+  assign o_valid  = valid_r;
+  assign o_bank   = bank_r;
+  assign o_row    = row_r;
+
+  // ==========================================================================
+  // Write data
+  // ==========================================================================
+  // The RAM is read for the offered entry in the offer cycle, so the data is
+  // ready one cycle after a grant. An offered entry is never the one pushed.
+  logic [DATA_W-1:0] rdata;
+
+  evn_ram_1r1w #(
+      .WIDTH(DATA_W),
+      .DEPTH(DEPTH)
+  ) u_data (
+      .i_clk  (i_clk),
+      .i_wen  (i_push),
+      .i_waddr(alloc_idx),
+      .i_wdata({i_burst.mask, i_burst.data}),
+      .i_ren  (i_data_read),
+      .i_raddr(i_data_idx),
+      .o_rdata(rdata)
+  );
+
+  assign o_wr_data = rdata[LINE_W-1:0];
+  assign o_wr_mask = rdata[DATA_W-1:LINE_W];
+
+  // ==========================================================================
+  // Eligibility
+  // ==========================================================================
+  // Outside a drain only writes past the age cap may go.
+  logic [DEPTH-1:0] waiting;
+  logic [DEPTH-1:0] eligible;
+  logic [DEPTH-1:0] col_ok;
+  logic [DEPTH-1:0] row_ok;
+
+  always_comb begin
+    o_blocking = '0;
+    for (int e = 0; e < DEPTH; e++) begin
+      waiting[e]  = |dep_r[e];
+      eligible[e] = valid_r[e] && !waiting[e] && (i_drain || over_r[e]);
+      col_ok[e]   = eligible[e] && hit_r[e] && !i_withhold[bank_r[e]];
+      row_ok[e]   = eligible[e] && !hit_r[e] && i_rowable[bank_r[e]];
+      if (valid_r[e]) begin
+        o_blocking |= dep_r[e];
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Oldest per bank group
+  // ==========================================================================
+  logic [DEPTH-1:0][DEPTH-1:0] elder;
+  logic [DEPTH-1:0][DEPTH-1:0] same_group;
+  logic [DEPTH-1:0]            col_win;
+  logic [DEPTH-1:0]            row_win;
+
+  evn_sched_age #(
+      .DEPTH(DEPTH)
+  ) u_age (
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_push    (i_push),
+      .i_push_idx(alloc_idx),
+      .o_elder   (elder)
+  );
+
+  // Each pair is compared once and mirrored
+  always_comb begin
+    for (int i = 0; i < DEPTH; i++) begin
+      same_group[i][i] = 1'b1;
+      for (int j = i + 1; j < DEPTH; j++) begin
+        same_group[i][j] = (bank_r[i][BANK_IDX_W-1-:BG_W] == bank_r[j][BANK_IDX_W-1-:BG_W]);
+        same_group[j][i] = same_group[i][j];
+      end
+    end
+  end
+
+  evn_sched_oldest #(
+      .DEPTH(DEPTH)
+  ) u_col_oldest (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_cand (col_ok),
+      .i_elder(elder),
+      .i_same (same_group),
+      .o_win  (col_win)
+  );
+
+  evn_sched_oldest #(
+      .DEPTH(DEPTH)
+  ) u_row_oldest (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_cand (row_ok),
+      .i_elder(elder),
+      .i_same (same_group),
+      .o_win  (row_win)
+  );
+
+  // ==========================================================================
+  // Candidate registers
+  // ==========================================================================
+  logic [3:0]                 col_valid_nxt;
+  logic [3:0][     IDX_W-1:0] col_idx_nxt;
+  logic [3:0][BANK_IDX_W-1:0] col_bank_nxt;
+  logic [3:0][     COL_W-1:0] col_col_nxt;
+  logic [3:0][     AGE_W-1:0] col_age_nxt;
+  logic [3:0]                 col_over_nxt;
+  logic [3:0]                 row_valid_nxt;
+  logic [3:0][BANK_IDX_W-1:0] row_bank_nxt;
+  logic [3:0][     ROW_W-1:0] row_row_nxt;
+  logic [3:0][     AGE_W-1:0] row_age_nxt;
+
+  always_comb begin
+    col_valid_nxt = '0;
+    col_idx_nxt   = '0;
+    col_bank_nxt  = '0;
+    col_col_nxt   = '0;
+    col_age_nxt   = '0;
+    col_over_nxt  = '0;
+    row_valid_nxt = '0;
+    row_bank_nxt  = '0;
+    row_row_nxt   = '0;
+    row_age_nxt   = '0;
+    for (int g = 0; g < 4; g++) begin
+      for (int e = 0; e < DEPTH; e++) begin
+        if (col_win[e] && (bank_r[e][BANK_IDX_W-1-:BG_W] == BG_W'(g))) begin
+          col_valid_nxt[g] = 1'b1;
+          col_idx_nxt[g] |= IDX_W'(e);
+          col_bank_nxt[g] |= bank_r[e];
+          col_col_nxt[g] |= col_r[e];
+          col_age_nxt[g] |= age_r[e];
+          col_over_nxt[g] |= over_r[e];
+        end
+        if (row_win[e] && (bank_r[e][BANK_IDX_W-1-:BG_W] == BG_W'(g))) begin
+          row_valid_nxt[g] = 1'b1;
+          row_bank_nxt[g] |= bank_r[e];
+          row_row_nxt[g] |= row_r[e];
+          row_age_nxt[g] |= age_r[e];
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_col_valid <= '0;
+      o_col_idx   <= '0;
+      o_col_bank  <= '0;
+      o_col_col   <= '0;
+      o_col_age   <= '0;
+      o_col_over  <= '0;
+      o_row_valid <= '0;
+      o_row_bank  <= '0;
+      o_row_row   <= '0;
+      o_row_age   <= '0;
+    end else begin
+      o_col_valid <= col_valid_nxt;
+      o_col_idx   <= col_idx_nxt;
+      o_col_bank  <= col_bank_nxt;
+      o_col_col   <= col_col_nxt;
+      o_col_age   <= col_age_nxt;
+      o_col_over  <= col_over_nxt;
+      o_row_valid <= row_valid_nxt;
+      o_row_bank  <= row_bank_nxt;
+      o_row_row   <= row_row_nxt;
+      o_row_age   <= row_age_nxt;
+    end
+  end
+
+  // ==========================================================================
+  // Per-bank summaries
+  // ==========================================================================
+  logic [NUM_BANKS-1:0][DEPTH-1:0] in_bank;
+  logic [NUM_BANKS-1:0][DEPTH-1:0] bank_hits;
+
+  always_comb begin
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      for (int e = 0; e < DEPTH; e++) begin
+        in_bank[b][e] = valid_r[e] && (bank_r[e] == BANK_IDX_W'(b));
+      end
+      bank_hits[b]   = in_bank[b] & hit_r;
+      o_pending[b]   = |in_bank[b];
+      o_over_miss[b] = |(in_bank[b] & over_r & ~hit_r);
+      o_over_hit[b]  = |(bank_hits[b] & over_r);
+      o_hit_ready[b] = |(in_bank[b] & col_ok);
+      o_hit_one[b]   = |bank_hits[b];
+      o_hit_two[b]   = |(bank_hits[b] & (bank_hits[b] - 1'b1));
+    end
+  end
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+`ifndef SYNTHESIS
+  logic [COUNT_W-1:0] valid_count;
+
+  always_comb begin
+    valid_count = '0;
+    for (int e = 0; e < DEPTH; e++) begin
+      valid_count += COUNT_W'(valid_r[e]);
+    end
+  end
+
+  a_count_matches :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) valid_count == count_r);
+  a_occupancy :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(count_r) <= DEPTH);
+  a_push_has_space :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_push |-> !valid_r[alloc_idx]);
+  a_issue_valid :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_issue |-> valid_r[i_issue_idx]);
+  a_issue_not_waiting :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_issue |-> !waiting[i_issue_idx]);
+  a_data_read_valid :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_data_read |-> valid_r[i_data_idx]);
+  a_issue_was_read :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_issue |-> (i_data_read && (i_data_idx == i_issue_idx)));
+`endif
+
+endmodule
