@@ -1,0 +1,63 @@
+#!/usr/bin/env bash
+# ============================================================================
+# run.sh : apply one mutant to a copy and run its test
+# ============================================================================
+# Usage: dv/mutants/run.sh ID
+# Prints one line, "ID UNIT RESULT TEST", where RESULT is killed, survived,
+# build-error, line-gone, time-out or no-test. Only killed exits with 0.
+set -uo pipefail
+cd "$(dirname "$0")/../.."
+
+id=$1
+limit=${MUTANT_TIMEOUT:-600}
+copy=${MUTANT_DIR:-build/mutants}/$id
+
+IFS=$'\t' read -r _ unit file line _ old new test \
+  < <(awk -F'\t' -v id="$id" '!/^#/ && $1 == id' dv/mutants/mutants.tsv)
+[ -n "${test:-}" ] || { echo "$id no such row"; exit 1; }
+
+report() {
+  echo "$id $unit $1 $test"
+  [ "$1" = killed ]
+  exit
+}
+
+# ============================================================================
+# Copy and fault
+# ============================================================================
+rm -rf "$copy"
+mkdir -p "$copy"
+rsync -a --exclude=/build --exclude=/.git ./ "$copy/"
+
+# The old text is sought over the whole file and the match nearest the
+# recorded line wins, because edits above it move the line.
+OLD=$old NEW=$new awk -v at="$line" '
+  { text[NR] = $0; body = $0; sub(/^[ ]+/, "", body); sub(/[ ]+$/, "", body)
+    if (body == ENVIRON["OLD"] && (!best || (NR - at) ^ 2 < (best - at) ^ 2)) best = NR }
+  END {
+    if (!best) exit 3
+    match(text[best], /^[ ]*/)
+    text[best] = substr(text[best], 1, RLENGTH) ENVIRON["NEW"]
+    for (i = 1; i <= NR; i++) print text[i]
+  }' "$file" >"$copy/$file" || report line-gone
+
+# ============================================================================
+# Build and test
+# ============================================================================
+# The design is elaborated first, so a fault that does not compile is never
+# taken for a failing test.
+(cd "$copy" && slang -q --top evn_top -f rtl/macros/macros.f -f rtl/rtl.f) \
+  >"$copy/elab.log" 2>&1 || report build-error
+
+timeout -k 10 "$limit" make -C "$copy" BUILD=build "build/test/$test.status" >"$copy/make.log" 2>&1
+case $? in
+  0)       ;;
+  124|137) report time-out ;;
+  *)       report no-test ;;
+esac
+
+case $(cat "$copy/build/test/$test.status" 2>/dev/null) in
+  fail) report killed ;;
+  pass) report survived ;;
+  *)    report no-test ;;
+esac
