@@ -74,7 +74,8 @@ The host master ``o_m_axi_*``/``i_m_axi_*`` has a 64-bit address, 256-bit
 data and 4-bit IDs. Every burst is INCR with AWSIZE and ARSIZE of 5 (32
 bytes), and no burst crosses a 4 KB boundary. Reads carry descriptors,
 offsets, indices and weights. Writes carry pooled vectors and completion
-records. Read data may return out of order between IDs. The master accepts any
+records. Read data may return out of order between IDs and may interleave
+beat by beat across IDs. The master accepts any
 amount of backpressure on every channel and any response code on every beat.
 
 3.4 AXI4 table load window
@@ -88,7 +89,7 @@ above the build's memory size are ignored.
   so a partial beat updates only the strobed bytes of its 32-byte burst. The
   address is aligned down to 32 bytes.
 * The write response is sent only after every beat of the write is in a
-  channel write queue. Responses are in AWID order of acceptance.
+  channel write queue. Responses are in order of acceptance across all IDs.
 * A write with another burst type or size, and every write that arrives
   before the init sequence has completed, is consumed and answered with
   SLVERR without touching memory.
@@ -143,7 +144,7 @@ Offset      Name              Access Fields
 0x0010      INT_STATUS        W1C    0 JOB_DONE, 1 RING_ERROR, 2 DRAM_ERROR
 0x0014      INT_ENABLE        RW     same bits as INT_STATUS
 0x0018      ERROR             W1C    0 DESC_READ, 1 CQ_WRITE, 2 TAG, 3 LAG
-0x001C      BUILD             RO     7:0 channels, 15:8 banks, 23:16 queue depth, 31:24 ROB KB
+0x001C      BUILD             RO     7:0 channels, 15:8 banks, 23:16 read-queue depth, 31:24 ROB KB
 0x0020      RING_BASE_LO      RW     ring base bits 31:6 (bits 5:0 read as zero)
 0x0024      RING_BASE_HI      RW     ring base bits 63:32
 0x0028      RING_SIZE         RW     15:0 entries, 1 to 65,535
@@ -418,8 +419,8 @@ RING_TAIL. Up to four jobs are in flight. Jobs complete in ring order, and
 each completion record is written at CQ_TAIL only after every vector write of
 its job has its response. The engine never writes a completion record into an
 entry the host has not consumed, so it waits while
-``(CQ_TAIL + 1) mod CQ_SIZE == CQ_HEAD``. INT_STATUS.JOB_DONE is set after the
-record's write response.
+``(CQ_TAIL + 1) mod CQ_SIZE == CQ_HEAD``. CQ_TAIL advances and
+INT_STATUS.JOB_DONE is set when the record's write response arrives.
 
 8.2 Outcomes where requests meet
 --------------------------------
@@ -486,9 +487,10 @@ CTRL.ABORT ends every job that has been dispatched and has not completed.
 Fetching stops at once and CTRL.ENABLE is cleared. Rows in flight drain
 through the channels and the reorder buffer and are discarded. Every ended
 job gets its own completion record with status HOST_ABORT, in ring order,
+with FIRST_SKIP, SKIPS and status bit 9 as far as the job had gone,
 with BAGS counting the vectors whose write responses arrived before the
 abort. A vector write in progress when the abort arrives is completed but not
-counted. RING_HEAD then
+counted, so memory beyond BAGS vectors may hold that vector. RING_HEAD then
 names the first entry that was not dispatched, and fetching resumes there when
 the host sets CTRL.ENABLE again. STATUS.ABORTING is set until the last record
 of an ended job has its response.
@@ -498,10 +500,12 @@ of an ended job has its response.
 
 The engine has one reset. It shares that reset with its AXI interconnect, its
 host memory and its PHY, so no response or read return is owed across it.
-While ``i_rst_n`` is low no port accepts a transfer and every valid and ready
-output is low. Engine memory contents are lost, so firmware reruns the init
-sequence and reloads tables after a reset. The first cycle after reset accepts
-transfers on every port.
+From the first rising edge of ``i_clk`` with ``i_rst_n`` low, and for as long
+as it stays low, no port accepts a transfer and every valid and ready output
+is low. Engine memory contents are lost, so firmware reruns the init sequence
+and reloads tables after a reset. In the first cycle after reset every address
+channel and the register port accept a transfer. Window write data is
+accepted once its address has been taken.
 
 9. Internal interfaces
 ======================
