@@ -4,7 +4,7 @@
 
 # Units whose rows run in CI, out of host, amap, common, sched, cmdref, rob,
 # pool and top
-MUTANT_UNITS    ?=
+MUTANT_UNITS    ?= pool rob
 MUTANT_TABLE    := dv/mutants/mutants.tsv
 MUTANT_DIR      := $(BUILD)/mutants
 MUTANT_ROWS      = $(shell awk -F'\t' -v units=" $(MUTANT_UNITS) " \
