@@ -58,8 +58,7 @@ lint-%: FORCE
 	@mkdir -p $(BUILD)/lint
 	verilator --lint-only -Wall --top-module evn_top $($*_PARAMS) \
 	  $(LINT_WAIVE) -f $(MACRO_F) -f $(RTL_F)
-	slang --top evn_top $(subst -G,-G ,$($*_PARAMS)) -f $(MACRO_F) -f $(RTL_F) \
-	  -Weverything -Wno-unused -Wno-missing-top
+	slang --top evn_top $(subst -G,-G ,$($*_PARAMS)) -f $(MACRO_F) -f $(RTL_F) -Werror
 
 # ============================================================================
 # Elaboration
