@@ -314,7 +314,8 @@ the second starts at column 0 of the next burst address.
 --------------------
 
 Every access to one DRAM row is performed in the order in which the channel
-accepted it. A read piece is never split by a write that was accepted after
+accepted it. A write burst and a read piece accepted in the same cycle are
+taken as the write first. A read piece is never split by a write that was accepted after
 it, and a read piece accepted after a write to its row returns the written
 data. Accesses to different rows may be performed in any order.
 
