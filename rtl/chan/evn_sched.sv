@@ -98,6 +98,8 @@ module evn_sched
   logic [ NUM_BANKS-1:0]                 rq_over_miss;
   logic [ NUM_BANKS-1:0]                 rq_over_hit;
   logic [ NUM_BANKS-1:0]                 rq_hit_ready;
+  logic [ NUM_BANKS-1:0][     AGE_W-1:0] rq_first_age;
+  logic [ NUM_BANKS-1:0]                 rq_first_hit;
 
   logic                                  wq_credit;
   logic [WQ_COUNT_W-1:0]                 wq_count;
@@ -113,6 +115,8 @@ module evn_sched
   logic [ NUM_BANKS-1:0]                 wq_over_miss;
   logic [ NUM_BANKS-1:0]                 wq_over_hit;
   logic [ NUM_BANKS-1:0]                 wq_hit_ready;
+  logic [ NUM_BANKS-1:0][     AGE_W-1:0] wq_first_age;
+  logic [ NUM_BANKS-1:0]                 wq_first_hit;
 
   // First-stage candidates
   logic [           3:0]                 rd_col_valid;
@@ -187,7 +191,8 @@ module evn_sched
   // First-stage bank controls
   // ==========================================================================
   // A bank is withheld from column commands, bar pieces in progress, while the
-  // refresh manager forces it or a request past the age cap needs another row.
+  // refresh manager forces it or its oldest request is past the age cap and
+  // needs another row.
   logic [NUM_BANKS-1:0] conflict_r;
   logic [NUM_BANKS-1:0] hit_ready_r;
   logic [NUM_BANKS-1:0] keep_open_r;
@@ -195,9 +200,62 @@ module evn_sched
   logic [NUM_BANKS-1:0] withhold;
   logic [NUM_BANKS-1:0] rowable;
 
-  // The conflict is raised only once no request past the cap hits the open
-  // row, and it holds until the bank closes. Raising it while an old hit
-  // remains would precharge the row that the oldest request just opened.
+  // Aged order. While a bank holds a request past the cap for a row other
+  // than the open one, only its head, the oldest request of the bank, may
+  // start a piece, precharge or activate, so aged requests for different rows
+  // are served in acceptance order and the row opened for the oldest stays
+  // open until it is served. The queue holding the head is compared a cycle
+  // early; a bank that lost an entry in the last cycle has no head until the
+  // comparison has caught up. A closed bank with any aged request is held at
+  // once, as its aged hits have just become misses.
+  logic [NUM_BANKS-1:0]  aged_r;
+  logic [NUM_BANKS-1:0]  aged_miss_r;
+  logic [NUM_BANKS-1:0]  rd_head_r;
+  logic [NUM_BANKS-1:0]  wr_head_r;
+  logic [NUM_BANKS-1:0]  left_r;
+  logic [NUM_BANKS-1:0]  left;
+  logic [NUM_BANKS-1:0]  hold;
+  logic [NUM_BANKS-1:0]  rd_head_ok;
+  logic [NUM_BANKS-1:0]  wr_head_ok;
+  logic [NUM_BANKS-1:0]  head_miss;
+  logic [BANK_IDX_W-1:0] col_bank;
+
+  assign col_bank = {o_col.bg, o_col.ba[BANK_IDX_W-BG_W-1:0]};
+
+  always_comb begin
+    left = '0;
+    if (rd_finish || wr_issue) begin
+      left[col_bank] = 1'b1;
+    end
+  end
+
+  // Ties are a read and a write pushed in one cycle, and the write is older
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      aged_r      <= '0;
+      aged_miss_r <= '0;
+      rd_head_r   <= '0;
+      wr_head_r   <= '0;
+      left_r      <= '0;
+    end else begin
+      aged_r      <= rq_over_miss | rq_over_hit | wq_over_miss | wq_over_hit;
+      aged_miss_r <= rq_over_miss | wq_over_miss;
+      for (int b = 0; b < NUM_BANKS; b++) begin
+        rd_head_r[b] <= rq_pending[b] && (!wq_pending[b] || (rq_first_age[b] > wq_first_age[b]));
+        wr_head_r[b] <= wq_pending[b] && (!rq_pending[b] || (wq_first_age[b] >= rq_first_age[b]));
+      end
+      left_r <= left;
+    end
+  end
+
+  assign hold       = aged_miss_r | (aged_r & ~open);
+  assign rd_head_ok = rd_head_r & ~left_r;
+  assign wr_head_ok = wr_head_r & ~left_r;
+  assign head_miss  = (rd_head_ok & rq_pending & ~rq_first_hit)
+                      | (wr_head_ok & wq_pending & ~wq_first_hit);
+
+  // Raised once the head is an aged miss, and held until the bank closes. The
+  // head cannot change before then, as only the head may precharge.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       conflict_r  <= '0;
@@ -205,9 +263,7 @@ module evn_sched
       keep_open_r <= '0;
       busy_r      <= '0;
     end else begin
-      conflict_r  <= open_nxt & (conflict_r
-                                 | (open & (rq_over_miss | wq_over_miss)
-                                    & ~rq_over_hit & ~wq_over_hit));
+      conflict_r  <= open_nxt & (conflict_r | (open & (rq_over_miss | wq_over_miss) & head_miss));
       hit_ready_r <= rq_hit_ready | wq_hit_ready;
       keep_open_r <= rq_hit_two | wq_hit_two | (rq_hit_one & wq_hit_one);
       busy_r <= rq_busy;
@@ -260,6 +316,8 @@ module evn_sched
       .i_blocking    (rq_blocking),
       .i_withhold    (withhold),
       .i_rowable     (rowable),
+      .i_hold        (hold),
+      .i_head_ok     (rd_head_ok),
       .o_col_valid   (rd_col_valid),
       .o_col_idx     (rd_col_idx),
       .o_col_bank    (rd_col_bank),
@@ -291,7 +349,9 @@ module evn_sched
       .o_hit_two     (rq_hit_two),
       .o_over_miss   (rq_over_miss),
       .o_over_hit    (rq_over_hit),
-      .o_hit_ready   (rq_hit_ready)
+      .o_hit_ready   (rq_hit_ready),
+      .o_first_age   (rq_first_age),
+      .o_first_hit   (rq_first_hit)
   );
 
   // ==========================================================================
@@ -327,6 +387,8 @@ module evn_sched
       .o_blocking     (rq_blocking),
       .i_withhold     (withhold),
       .i_rowable      (rowable),
+      .i_hold         (hold),
+      .i_head_ok      (wr_head_ok),
       .o_col_valid    (wr_col_valid),
       .o_col_idx      (wr_col_idx),
       .o_col_bank     (wr_col_bank),
@@ -351,7 +413,9 @@ module evn_sched
       .o_hit_two      (wq_hit_two),
       .o_over_miss    (wq_over_miss),
       .o_over_hit     (wq_over_hit),
-      .o_hit_ready    (wq_hit_ready)
+      .o_hit_ready    (wq_hit_ready),
+      .o_first_age    (wq_first_age),
+      .o_first_hit    (wq_first_hit)
   );
 
   // ==========================================================================
@@ -393,6 +457,7 @@ module evn_sched
       .i_rdy_wr       (i_rdy_wr),
       .i_act_block    (i_act_block),
       .i_withhold     (withhold),
+      .i_piece_busy   (|busy_r),
       .o_col_valid    (o_col_valid),
       .o_col          (o_col),
       .i_col_grant    (i_col_grant),
@@ -505,14 +570,14 @@ module evn_sched
     |-> (o_col.cmd == CMD_RD && rq_started[rd_issue_idx]));
 
   // Age-cap progress: the first stage never passes over an older ready read
-  // past the cap in the same bank group.
+  // past the cap in the same bank group, other than for a piece in progress.
   logic [3:0] cap_passed;
 
   always_comb begin
     for (int g = 0; g < 4; g++) begin
       cap_passed[g] = 1'b0;
       for (int e = 0; e < RQ_DEPTH; e++) begin
-        if (u_rdq.col_valid_nxt[g] && u_rdq.col_ok[e] && u_rdq.over_r[e]
+        if (u_rdq.col_valid_nxt[g] && u_rdq.col_cand[e] && u_rdq.over_r[e]
             && (rq_bank[e][BANK_IDX_W-1-:BG_W] == BG_W'(g))
             && (rq_age[e] > u_rdq.col_age_nxt[g])) begin
           cap_passed[g] = 1'b1;
@@ -523,6 +588,38 @@ module evn_sched
 
   a_cap_first :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) cap_passed == '0);
+
+  // Oldest aged first: a new piece or write never starts on a bank that holds
+  // an older request past the cap for another row. Requests that crossed the
+  // cap in the last few cycles are left to the pipeline.
+  localparam int CROSS_SLACK = 4;
+  logic aged_passed;
+  int   col_age_sel;
+
+  always_comb begin
+    aged_passed = 1'b0;
+    col_age_sel = (o_col.cmd == CMD_WR) ? int'(u_wrq.age_r[wr_read_idx])
+                                        : int'(u_rdq.age_r[rd_issue_idx]);
+    if (o_col_valid && !(o_col.cmd == CMD_RD && rq_started[rd_issue_idx])) begin
+      for (int r = 0; r < RQ_DEPTH; r++) begin
+        if (rq_valid[r] && (rq_bank[r] == col_bank) && (rq_row[r] != u_bank.row_r[col_bank])
+            && (int'(rq_age[r]) > int'(i_cfg.age_cap) + CROSS_SLACK)
+            && (int'(rq_age[r]) > col_age_sel)) begin
+          aged_passed = 1'b1;
+        end
+      end
+      for (int w = 0; w < WQ_DEPTH; w++) begin
+        if (wq_valid[w] && (wq_bank[w] == col_bank) && (wq_row[w] != u_bank.row_r[col_bank])
+            && (int'(u_wrq.age_r[w]) > int'(i_cfg.age_cap) + CROSS_SLACK)
+            && (int'(u_wrq.age_r[w]) >= col_age_sel)) begin
+          aged_passed = 1'b1;
+        end
+      end
+    end
+  end
+
+  a_oldest_aged_first :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !aged_passed);
 
   // Bank-busy report
   logic                  busy_check_r;

@@ -54,6 +54,7 @@ module evn_sched_pick
     input logic [NUM_BANKS-1:0] i_rdy_wr,
     input logic [NUM_BANKS-1:0] i_act_block,
     input logic [NUM_BANKS-1:0] i_withhold,
+    input logic                 i_piece_busy,
 
     // Offers
     output logic     o_col_valid,
@@ -98,14 +99,19 @@ module evn_sched_pick
   // picked under a drain that has since ended is dropped, so a watermark drain
   // stops exactly at the low watermark. While a request past the age cap is
   // waiting for its ready bit, younger ones are held back, or a read stream
-  // would keep restarting the turnaround that holds an old write.
+  // would keep restarting the turnaround that holds an old write. Pieces in
+  // progress are never held: no write is offered while one is open, since
+  // every write restarts the turnaround the piece waits on, and a write past
+  // the cap waits for them instead of holding them.
   // Candidates 0 to 3 are writes and 4 to 7 reads, one per bank group.
   logic [7:0]                 col_live;
   logic [7:0]                 col_over;
   logic [7:0]                 col_ok;
+  logic [7:0]                 col_cont;
   logic [7:0][     AGE_W-1:0] col_age;
   logic [7:0][BANK_IDX_W-1:0] col_bank;
   logic                       over_live;
+  logic [7:0]                 behind_wr;
 
   always_comb begin
     for (int g = 0; g < 4; g++) begin
@@ -115,6 +121,8 @@ module evn_sched_pick
       col_age[g+4] = i_rd_age[g];
       col_over[g] = i_wr_over[g];
       col_over[g+4] = i_rd_over[g];
+      col_cont[g] = 1'b0;
+      col_cont[g+4] = i_rd_started[g];
       col_live[g] = i_wr_valid[g]
                     && (i_drain || i_wr_over[g])
                     && !i_touched[i_wr_bank[g]]
@@ -126,9 +134,19 @@ module evn_sched_pick
                         && !(last_valid_r && !last_wr_r && (last_idx_r == IDX_W'(i_rd_idx[g])));
     end
     over_live = |(col_live & col_over);
+    // A new read piece younger than a live write past the cap waits for it
+    for (int k = 0; k < 8; k++) begin
+      behind_wr[k] = 1'b0;
+      if (k >= 4) begin
+        for (int j = 0; j < 4; j++) begin
+          behind_wr[k] |= col_live[j] && col_over[j] && !(col_age[k] > col_age[j]);
+        end
+      end
+    end
     for (int k = 0; k < 8; k++) begin
       col_ok[k] = col_live[k]
-                  && (!over_live || col_over[k])
+                  && (col_cont[k] || ((!over_live || col_over[k]) && !behind_wr[k]))
+                  && !((k < 4) && i_piece_busy)
                   && ((k < 4) ? i_rdy_wr[col_bank[k]] : i_rdy_rd[col_bank[k]])
                   && !(last_valid_r && (last_bg == BG_W'(k % 4)));
     end

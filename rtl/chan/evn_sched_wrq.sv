@@ -49,6 +49,8 @@ module evn_sched_wrq
     // First pick stage controls
     input logic [NUM_BANKS-1:0] i_withhold,
     input logic [NUM_BANKS-1:0] i_rowable,
+    input logic [NUM_BANKS-1:0] i_hold,
+    input logic [NUM_BANKS-1:0] i_head_ok,
 
     // Column candidates per bank group
     output logic [3:0]                 o_col_valid,
@@ -78,12 +80,14 @@ module evn_sched_wrq
     output logic [DEPTH-1:0][     ROW_W-1:0] o_row,
 
     // Per-bank summaries
-    output logic [NUM_BANKS-1:0] o_pending,
-    output logic [NUM_BANKS-1:0] o_hit_one,
-    output logic [NUM_BANKS-1:0] o_hit_two,
-    output logic [NUM_BANKS-1:0] o_over_miss,
-    output logic [NUM_BANKS-1:0] o_over_hit,
-    output logic [NUM_BANKS-1:0] o_hit_ready
+    output logic [NUM_BANKS-1:0]              o_pending,
+    output logic [NUM_BANKS-1:0]              o_hit_one,
+    output logic [NUM_BANKS-1:0]              o_hit_two,
+    output logic [NUM_BANKS-1:0]              o_over_miss,
+    output logic [NUM_BANKS-1:0]              o_over_hit,
+    output logic [NUM_BANKS-1:0]              o_hit_ready,
+    output logic [NUM_BANKS-1:0][AGE_W-1:0]   o_first_age,
+    output logic [NUM_BANKS-1:0]              o_first_hit
 );
 
   // ==========================================================================
@@ -245,34 +249,13 @@ module evn_sched_wrq
   assign o_wr_mask = rdata[DATA_W-1:LINE_W];
 
   // ==========================================================================
-  // Eligibility
-  // ==========================================================================
-  // Outside a drain only writes past the age cap may go.
-  logic [DEPTH-1:0] waiting;
-  logic [DEPTH-1:0] eligible;
-  logic [DEPTH-1:0] col_ok;
-  logic [DEPTH-1:0] row_ok;
-
-  always_comb begin
-    o_blocking = '0;
-    for (int e = 0; e < DEPTH; e++) begin
-      waiting[e]  = |dep_r[e];
-      eligible[e] = valid_r[e] && !waiting[e] && (i_drain || over_r[e]);
-      col_ok[e]   = eligible[e] && hit_r[e] && !i_withhold[bank_r[e]];
-      row_ok[e]   = eligible[e] && !hit_r[e] && i_rowable[bank_r[e]];
-      if (valid_r[e]) begin
-        o_blocking |= dep_r[e];
-      end
-    end
-  end
-
-  // ==========================================================================
-  // Oldest per bank group
+  // Oldest per bank
   // ==========================================================================
   logic [DEPTH-1:0][DEPTH-1:0] elder;
   logic [DEPTH-1:0][DEPTH-1:0] same_group;
-  logic [DEPTH-1:0]            col_win;
-  logic [DEPTH-1:0]            row_win;
+  logic [DEPTH-1:0][DEPTH-1:0] same_bank;
+  logic [DEPTH-1:0]            first;
+  logic [DEPTH-1:0]            head;
 
   evn_sched_age #(
       .DEPTH(DEPTH)
@@ -288,12 +271,64 @@ module evn_sched_wrq
   always_comb begin
     for (int i = 0; i < DEPTH; i++) begin
       same_group[i][i] = 1'b1;
+      same_bank[i][i]  = 1'b1;
       for (int j = i + 1; j < DEPTH; j++) begin
         same_group[i][j] = (bank_r[i][BANK_IDX_W-1-:BG_W] == bank_r[j][BANK_IDX_W-1-:BG_W]);
+        same_bank[i][j]  = (bank_r[i] == bank_r[j]);
         same_group[j][i] = same_group[i][j];
+        same_bank[j][i]  = same_bank[i][j];
       end
     end
   end
+
+  evn_sched_oldest #(
+      .DEPTH(DEPTH)
+  ) u_first (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_cand (valid_r),
+      .i_elder(elder),
+      .i_same (same_bank),
+      .o_win  (first)
+  );
+
+  // The head is the oldest request of its bank across both queues
+  always_comb begin
+    for (int e = 0; e < DEPTH; e++) begin
+      head[e] = first[e] && i_head_ok[bank_r[e]];
+    end
+  end
+
+  // ==========================================================================
+  // Eligibility
+  // ==========================================================================
+  // Outside a drain only writes past the age cap may go. A held bank takes a
+  // write, a precharge or an activate only for its head.
+  logic [DEPTH-1:0] waiting;
+  logic [DEPTH-1:0] eligible;
+  logic [DEPTH-1:0] col_ok;
+  logic [DEPTH-1:0] row_ok;
+
+  always_comb begin
+    o_blocking = '0;
+    for (int e = 0; e < DEPTH; e++) begin
+      waiting[e]  = |dep_r[e];
+      eligible[e] = valid_r[e] && !waiting[e] && (i_drain || over_r[e]);
+      col_ok[e]   = eligible[e] && hit_r[e] && !i_withhold[bank_r[e]]
+                    && (!i_hold[bank_r[e]] || head[e]);
+      row_ok[e]   = eligible[e] && !hit_r[e] && i_rowable[bank_r[e]]
+                    && (!i_hold[bank_r[e]] || head[e]);
+      if (valid_r[e]) begin
+        o_blocking |= dep_r[e];
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Oldest per bank group
+  // ==========================================================================
+  logic [DEPTH-1:0] col_win;
+  logic [DEPTH-1:0] row_win;
 
   evn_sched_oldest #(
       .DEPTH(DEPTH)
@@ -406,6 +441,11 @@ module evn_sched_wrq
       o_hit_ready[b] = |(in_bank[b] & col_ok);
       o_hit_one[b]   = |bank_hits[b];
       o_hit_two[b]   = |(bank_hits[b] & (bank_hits[b] - 1'b1));
+      o_first_hit[b] = |(bank_hits[b] & first);
+      o_first_age[b] = '0;
+      for (int e = 0; e < DEPTH; e++) begin
+        o_first_age[b] |= (in_bank[b][e] && first[e]) ? age_r[e] : '0;
+      end
     end
   end
 
