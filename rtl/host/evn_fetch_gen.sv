@@ -418,14 +418,15 @@ module evn_fetch_gen
               il_sum  = {1'b0, il_r} + 4'(n_rows);
               il_n    = il_sum[2:0];
               idx_pop = il_sum[3];
-              iused_n = il_sum[3] ? 1'b0 : (iused_r || (n_rows != '0));
+              // Lane 1 may already use the beat after the one popped
+              iused_n = il_sum[3] ? (il_sum[2:0] != '0) : (iused_r || (n_rows != '0));
 
               // Weight beats
               if (weighted_r) begin
                 wl_sum  = {1'b0, wl_r} + 5'(n_rows);
                 wl_n    = wl_sum[3:0];
                 wgt_pop = wl_sum[4];
-                wused_n = wl_sum[4] ? 1'b0 : (wused_r || (n_rows != '0));
+                wused_n = wl_sum[4] ? (wl_sum[3:0] != '0) : (wused_r || (n_rows != '0));
               end
 
               if (job_end) begin

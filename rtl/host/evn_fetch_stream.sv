@@ -90,6 +90,7 @@ module evn_fetch_stream
   logic                   load_cur_r;
   logic [BEAT_ADDR_W-1:0] cur_beat_r;
   logic [HOST_ADDR_W-1:0] end_byte_r;
+  logic                   any_r;
   logic [BEAT_ADDR_W-1:0] lim_beat_r;
   logic [            4:0] avail_r;
   logic                   avail_ge4_r;
@@ -179,7 +180,10 @@ module evn_fetch_stream
       cur_beat_r <= cur_beat_r + BEAT_ADDR_W'(len);
     end
     end_byte_r <= base_r + (HOST_ADDR_W'(limit_pos_r) << ELEM_SHIFT);
-    lim_beat_r <= end_byte_r[HOST_ADDR_W-1:5] + BEAT_ADDR_W'(closed_r && (end_byte_r[4:0] != 5'd0));
+    any_r      <= (limit_pos_r != start_pos_r);
+    // An empty range fetches nothing, even from an unaligned start
+    lim_beat_r <= end_byte_r[HOST_ADDR_W-1:5] +
+                  BEAT_ADDR_W'(closed_r && any_r && (end_byte_r[4:0] != 5'd0));
     avail_zero_r <= diff[BEAT_ADDR_W] || (diff == '0);
     avail_ge4_r <= !diff[BEAT_ADDR_W] && (diff >= (BEAT_ADDR_W + 1)'(4));
     if (diff[BEAT_ADDR_W]) begin
