@@ -344,7 +344,7 @@ device, with a page miss (tRP + tRCD + read latency) near 50 ns.
 Index     Name     From, to                                              Reset
 ========= ======== ===================================================== =======
 0         tRCD     ACT to RD or WR, same bank                            15
-1         tRP      PRE to ACT or REFPB, same bank                        15
+1         tRP      PRE to ACT or REFPB, same bank, and to REFAB          15
 2         tRAS     ACT to PRE, same bank                                 34
 3         tRC      ACT to ACT, same bank                                 48
 4         tRTP     RD to PRE, same bank                                  6
@@ -388,10 +388,11 @@ limit, both 0 to 8, and saturates at that floor. When a bank reaches the
 postpone limit its refresh is forced. It is blocked for new activates, closed
 once its piece in progress ends, and refreshed before any other command.
 
-The device checks refresh lag independently of the ledger. From the end of
-the init sequence, each bank's debt rises by one at every tREFI boundary and
-falls by one for each refresh that covers it, to at least -8. A debt above 8
-is a missed deadline.
+The device checks refresh lag independently of the ledger. From the last MRW
+of the init sequence, each bank's debt rises by one at every tREFI boundary
+and falls by one for each refresh that covers it, to at least -8. The debt
+does not rise in self-refresh, where the device refreshes itself. A debt
+above 8 is a missed deadline.
 
 Self-refresh and power-down follow the rules below. Each self-refresh exit adds
 one owed refresh to every bank, because the device's own refresh timer is not
