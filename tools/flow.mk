@@ -10,6 +10,9 @@ sim_cmd = poppy sim -f $(1) $(2) --top $(3) --seed $(4) \
           $(if $(strip $(6)),--two-state=random:$(4) --two-state-module $(strip $(6))) \
           $(5)
 
+# $(call sim_compile_cmd,FILELIST,TOP,ARGS): compile and elaborate, no run
+sim_compile_cmd = poppy sim --lint-only -f $(1) --top $(2) $(3)
+
 # ============================================================================
 # Elaboration check
 # ============================================================================
