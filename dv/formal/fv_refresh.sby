@@ -1,0 +1,34 @@
+# ============================================================================
+# fv_refresh.sby : refresh deadline and forced-refresh bound proof
+# ============================================================================
+
+[tasks]
+prove_all_bank
+prove_fallback
+cover
+
+[options]
+timeout 1200
+prove_all_bank: mode prove
+prove_all_bank: depth 26
+prove_fallback: mode prove
+prove_fallback: depth 40
+cover: mode cover
+cover: depth 30
+
+[engines]
+smtbmc yices
+
+[script]
+prove_all_bank: read_slang -D SYNTHESIS -D FORMAL evn_pkg.sv evn_refresh_ledger.sv evn_refresh_pick.sv evn_refresh.sv fv_refresh_sva.sv fv_refresh.sv --top fv_refresh -G TREFI=64 -G TREFI_MIN=32 -G MODES=1
+prove_fallback: read_slang -D SYNTHESIS -D FORMAL evn_pkg.sv evn_refresh_ledger.sv evn_refresh_pick.sv evn_refresh.sv fv_refresh_sva.sv fv_refresh.sv --top fv_refresh -G TREFI=64 -G TREFI_MIN=32 -G MODES=2 -G FALLBACK_MAX=0
+cover: read_slang -D SYNTHESIS -D FORMAL evn_pkg.sv evn_refresh_ledger.sv evn_refresh_pick.sv evn_refresh.sv fv_refresh_sva.sv fv_refresh.sv --top fv_refresh -G TREFI=64 -G TREFI_MIN=32 -G MODES=3
+prep -top fv_refresh
+
+[files]
+../../rtl/pkg/evn_pkg.sv
+../../rtl/chan/evn_refresh_ledger.sv
+../../rtl/chan/evn_refresh_pick.sv
+../../rtl/chan/evn_refresh.sv
+fv_refresh_sva.sv
+fv_refresh.sv

@@ -1,0 +1,38 @@
+# ============================================================================
+# fv_rob.sby : reorder-buffer release order and loss proof
+# ============================================================================
+
+[tasks]
+bmc
+cover
+
+[options]
+timeout 1200
+bmc: mode bmc
+bmc: depth 10
+cover: mode cover
+cover: depth 14
+
+[engines]
+bmc: smtbmc bitwuzla
+cover: smtbmc bitwuzla
+
+[script]
+read_slang -D SYNTHESIS -D FORMAL evn_pkg.sv fakeregfile_128x64.sv fakeregfile_64x64.sv fakeregfile_32x46.sv evn_ram_1r1w.sv evn_fifo.sv evn_rob_queue.sv evn_rob.sv fv_rob_sva.sv fv_rob.sv --top fv_rob
+prep -top fv_rob
+flatten
+memory_map fv_rob/u_rob.g_part* fv_rob/u_rob.u_out* fv_rob/u_check.data_mem_r
+opt -fast
+opt_clean
+
+[files]
+../../rtl/pkg/evn_pkg.sv
+../../rtl/macros/fakeregfile_128x64.sv
+../../rtl/macros/fakeregfile_64x64.sv
+../../rtl/macros/fakeregfile_32x46.sv
+../../rtl/common/evn_ram_1r1w.sv
+../../rtl/common/evn_fifo.sv
+../../rtl/rob/evn_rob_queue.sv
+../../rtl/rob/evn_rob.sv
+fv_rob_sva.sv
+fv_rob.sv
