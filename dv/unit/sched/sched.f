@@ -1,0 +1,8 @@
+// ============================================================================
+// sched.f : scheduler unit testbench file list
+// ============================================================================
+rtl/pkg/evn_pkg.sv
+-f rtl/common/common.f
+-f rtl/macros/macros.f
+-f rtl/chan/sched.f
+dv/unit/sched/tb_sched.sv
