@@ -385,7 +385,9 @@ accrues at the same time, so one REFAB per tREFI keeps the ledger level. A
 REFPB pays one for its bank and a REFAB pays one for every bank. The owed count
 rises to at most the postpone limit and falls to at least minus the pull-in
 limit, both 0 to 8, and saturates at that floor. When a bank reaches the
-postpone limit its refresh is forced. It is blocked for new activates, closed
+postpone limit its refresh is forced. In per-bank mode, when more banks are
+forced at once than the fallback threshold of REF_CTRL, the manager falls back
+to PREAB and REFAB. It is blocked for new activates, closed
 once its piece in progress ends, and refreshed before any other command.
 
 The device checks refresh lag independently of the ledger. From the last MRW

@@ -77,6 +77,9 @@
   };
   int unsigned timing_now[TIMING_COUNT];
 
+  // Values a test programs in place of the reset values at every bring-up
+  int unsigned timing_set[int unsigned];
+
   // ==========================================================================
   // Failures
   // ==========================================================================
@@ -390,6 +393,7 @@
     u_host.read_error.delete();
     u_host.write_error.delete();
     for (int i = 0; i < TIMING_COUNT; i++) timing_now[i] = timing_reset[i];
+    foreach (timing_set[i]) timing_now[i] = timing_set[i];
   endfunction
 
   task automatic set_timing(int unsigned index, int unsigned value);

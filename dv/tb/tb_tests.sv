@@ -121,10 +121,10 @@
     bit          ok;
     table_info   late;
     int unsigned every_row[$];
-    timing_now[T_FAW] = 30;
-    timing_now[T_RRD] = 6;
-    timing_now[T_RCD] = 16;
-    timing_now[T_RP]  = 16;
+    timing_set[T_FAW] = 30;
+    timing_set[T_RRD] = 6;
+    timing_set[T_RCD] = 16;
+    timing_set[T_RP]  = 16;
     start_env(1'b1, 1'b1);
 
     u_host.ar_ready_pct      = 40;
@@ -580,4 +580,522 @@
              utilization, (utilization >= 70.0) ? "met" : "not met", cycle - cycle_start, warmup);
     wait (posting_done);
     wait_jobs(1_000_000);
+  endtask
+
+  // ==========================================================================
+  // Refresh helpers
+  // ==========================================================================
+  localparam int unsigned LAG_OFF_TCK = 32'h4000_0000;
+  localparam int unsigned INIT_SLACK  = 64;
+
+  bit              phase_monitor;
+  bit              updates_run;
+  longint unsigned update_bursts;
+
+  function automatic logic [31:0] ref_ctrl_value(bit enable, ref_mode_e mode, int unsigned postpone,
+                                                 int unsigned pullin, int unsigned fallback,
+                                                 bit self_refresh = 1'b0);
+    return (32'(enable) << REF_ENABLE_BIT) | (32'(mode) << REF_MODE_LSB) |
+           (32'(postpone) << REF_POSTPONE_LSB) | (32'(pullin) << REF_PULLIN_LSB) |
+           (32'(fallback) << REF_FALLBACK_LSB) | (32'(self_refresh) << REF_SR_REQ_BIT);
+  endfunction
+
+  // Reset and bring-up with the refresh setting and the timing overrides in
+  // place before the init sequence. A later phase first lets every job end.
+  task automatic start_phase(logic [31:0] ref_value);
+    if (phase_monitor) begin
+      updates_run = 1'b0;
+      u_win.wait_idle();
+      wait_jobs(1_000_000);
+      monitor_run = 1'b0;
+      wait_cycles(600);
+    end
+    u_host.clear_contents();
+    clear_env();
+    clear_refresh_events();
+    evn_model_reset();
+    evn_model_set_build(NUM_CHANNELS, NUM_BANKS);
+    assert_reset(12);
+    release_reset();
+    wait_cycles(2);
+    reg_write(REG_REF_CTRL, ref_value);
+    bring_up(1'b1);
+    setup_ring();
+    if (phase_monitor) monitor_run = 1'b1;
+    else start_monitor();
+    phase_monitor = 1'b1;
+  endtask
+
+  // Changes a device timing value without touching the engine's table.
+  task automatic device_timing(int unsigned index, int unsigned value);
+    timing_index = index;
+    timing_value = value;
+    -> timing_event;
+    #0;
+  endtask
+
+  function automatic longint unsigned sum_of(longint unsigned counts[NUM_CHANNELS]);
+    longint unsigned sum;
+    sum = 0;
+    foreach (counts[c]) sum += counts[c];
+    return sum;
+  endfunction
+
+  task automatic chan_read(int unsigned channel, int unsigned offset, output logic [31:0] value);
+    reg_read(REG_CHAN_BASE + CHAN_STRIDE_BYTES * channel + offset, value);
+  endtask
+
+  // The engine's REFab and REFpb counters against the device's, taken when
+  // no refresh lands while the registers are read.
+  task automatic compare_refresh_counters();
+    for (int c = 0; c < NUM_CHANNELS; c++) begin
+      bit compared;
+      compared = 1'b0;
+      for (int attempt = 0; attempt < 8 && !compared; attempt++) begin
+        longint unsigned refab;
+        longint unsigned refpb;
+        logic [31:0]     engine_refab;
+        logic [31:0]     engine_refpb;
+        refab = ddr_refab[c];
+        refpb = ddr_refpb[c];
+        chan_read(c, CNT_REFAB, engine_refab);
+        chan_read(c, CNT_REFPB, engine_refpb);
+        wait_cycles(2);
+        if (ddr_refab[c] != refab || ddr_refpb[c] != refpb) continue;
+        compared = 1'b1;
+        if (engine_refab != 32'(refab) || engine_refpb != 32'(refpb)) begin
+          fail($sformatf("channel %0d counts %0d REFAB and %0d REFPB, the device saw %0d and %0d", c,
+                         engine_refab, engine_refpb, refab, refpb));
+        end
+      end
+      if (!compared) fail($sformatf("channel %0d refresh counters never read in a quiet spell", c));
+    end
+  endtask
+
+  // With pull-in 0 no REFAB comes before its interval boundary, and with
+  // postpone 1 each boundary forces one at once. So the count lies between the
+  // boundaries surely passed, less the one that may be in service, and every
+  // boundary since the init sequence.
+  function automatic void check_refab_rate(string when);
+    for (int c = 0; c < NUM_CHANNELS; c++) begin
+      longint unsigned elapsed;
+      longint unsigned high;
+      longint unsigned low;
+      elapsed = ddr_tck[c] - longint'(ddr_mrw_tck[c]);
+      high    = elapsed / timing_now[T_REFI];
+      low     = (elapsed > INIT_SLACK) ? (elapsed - INIT_SLACK) / timing_now[T_REFI] : 0;
+      low     = (low > 0) ? low - 1 : 0;
+      $display("channel %0d %s: %0d REFAB in %0d tCK since the init sequence, bound %0d to %0d at one per tREFI of %0d tCK",
+               c, when, ddr_refab[c], elapsed, low, high, timing_now[T_REFI]);
+      if (ddr_refab[c] < low || ddr_refab[c] > high) begin
+        fail($sformatf("channel %0d %s: %0d REFAB, outside %0d to %0d", c, when, ddr_refab[c], low, high));
+      end
+      if (ddr_refpb[c] != 0) fail($sformatf("channel %0d: %0d REFPB in all-bank mode", c, ddr_refpb[c]));
+    end
+  endfunction
+
+  // Posts whole-record updates to rows that no job reads, paced so that they
+  // make up the given share of the bursts on the data bus.
+  task automatic row_updates(table_info t, int unsigned rows[$], int unsigned percent);
+    longint unsigned reads_start;
+    byte unsigned    bytes[];
+    update_bursts = 0;
+    reads_start   = sum_of(ddr_reads);
+    while (updates_run) begin
+      longint unsigned reads;
+      reads = sum_of(ddr_reads) - reads_start;
+      if (update_bursts * (100 - percent) < reads * percent &&
+          u_win.writes_posted - u_win.writes_done < 24) begin
+        longint unsigned addr[$];
+        logic [255:0]    data[$];
+        logic [31:0]     strb[$];
+        int unsigned     row;
+        row = rows[$urandom_range(rows.size() - 1)];
+        random_record(t.dim, bytes);
+        for (int k = 0; k < t.bursts; k++) begin
+          logic [255:0] beat;
+          for (int i = 0; i < 32; i++) beat[8*i+:8] = bytes[32*k+i];
+          addr.push_back(t.base + 32 * (longint'(row) * t.stride + k));
+          data.push_back(beat);
+          strb.push_back('1);
+        end
+        window_beats(addr, data, strb, t.bursts);
+        update_bursts += t.bursts;
+      end else begin
+        wait_cycles(4);
+      end
+    end
+  endtask
+
+  // ==========================================================================
+  // 12. All-bank refresh with postpone 1 and pull-in 0
+  // ==========================================================================
+  task automatic test_refresh_tight();
+    longint unsigned start;
+    start_phase(ref_ctrl_value(1'b1, REF_ALL_BANK, 1, 0, 4));
+    add_table(0, 34'h0010_0000, 2048, 128);
+    enable_engine();
+    start = cycle;
+    run_jobs('{new_spec(0, 24, 16, 40, 1'b1)});
+    wait_jobs(200_000);
+    $display("job of %0d rows took %0d cycles", jobs[0].rows, cycle - start);
+    check_refab_rate("at the job's end");
+
+    // Idle tail, so the count covers twenty intervals
+    while (ddr_tck[0] - longint'(ddr_mrw_tck[0]) < 20 * timing_now[T_REFI]) wait_cycles(64);
+    check_refab_rate("after the idle tail");
+    compare_refresh_counters();
+  endtask
+
+  // ==========================================================================
+  // 13. Per-bank refresh at one half and one quarter of 350 ns
+  // ==========================================================================
+  task automatic per_bank_phase(int unsigned rfcpb);
+    start_phase(ref_ctrl_value(1'b1, REF_PER_BANK, 8, 8, 4));
+    add_table(0, 34'h0010_0000, 1024, 128);
+    enable_engine();
+    run_jobs('{new_spec(0, 32, 24, 72, 1'b1), new_spec(0, 32, 24, 72)});
+    wait_jobs(400_000);
+    for (int c = 0; c < NUM_CHANNELS; c++) begin
+      logic [31:0] forced;
+      chan_read(c, CNT_FORCED, forced);
+      $display("tRFCpb %0d tCK, channel %0d: %0d REFPB, %0d REFAB, %0d forced, device debt %0d to %0d",
+               rfcpb, c, ddr_refpb[c], ddr_refab[c], forced, ddr_debt_low[c], ddr_debt_high[c]);
+      if (ddr_refpb[c] == 0) fail($sformatf("channel %0d: no REFPB in per-bank mode", c));
+      if (ddr_refab[c] != 0 && forced == 0) begin
+        fail($sformatf("channel %0d: %0d REFAB in per-bank mode with no forced refresh to fall back from",
+                       c, ddr_refab[c]));
+      end
+    end
+    compare_refresh_counters();
+  endtask
+
+  task automatic test_refresh_per_bank();
+    timing_set[T_RFCPB] = timing_reset[T_RFCAB] / 2;
+    per_bank_phase(timing_set[T_RFCPB]);
+    timing_set[T_RFCPB] = timing_reset[T_RFCAB] / 4;
+    per_bank_phase(timing_set[T_RFCPB]);
+  endtask
+
+  // ==========================================================================
+  // 14. Forced refresh during a full write drain over every bank
+  // ==========================================================================
+  task automatic test_drain_force();
+    table_info   t;
+    int unsigned every_row[$];
+    int unsigned pool[$];
+    int unsigned in_drain;
+    logic [31:0] forced_before;
+    logic [31:0] forced_after;
+    job_spec     busy[$];
+
+    // Records of rows 16b to 16b + 15 lie in bank field b, DRAM row r / 256
+    timing_set[T_REFI] = 1200;
+    start_phase(ref_ctrl_value(1'b1, REF_PER_BANK, 2, 1, 4));
+    reg_write(REG_SCHED_WMARK, (32'(16) << 8) | 32'(WQ_DEPTH));
+    t = new_table(0, 34'h0010_0000, 2048, 128, 4);
+    load_table(t, every_row);
+    program_table(t);
+    enable_engine();
+
+    // Reads over DRAM rows 2 to 7 of every bank
+    for (int r = 512; r < 2048; r++) pool.push_back(r);
+    for (int i = 0; i < 2; i++) begin
+      busy.push_back(new_spec(0, 64, 32, 64));
+      busy[i].row_pool = pool;
+    end
+    run_jobs(busy);
+    while (ddr_reads[0] < 300) wait_cycles(16);
+    chan_read(0, CNT_FORCED, forced_before);
+    clear_refresh_events();
+    phy_log_on = 1'b1;
+
+    // Each round fills the queue with bank-interleaved records of DRAM row 0,
+    // junk first and then the record under complementary strobes, and a
+    // fenced job reads them back.
+    for (int round = 0; round < 4; round++) begin
+      int unsigned rows[$];
+      job_spec     fenced;
+      for (int j = 0; j < 2; j++) begin
+        for (int b = 0; b < 16; b++) rows.push_back(16 * b + 2 * round + j);
+      end
+      load_table(t, rows, 16, 3, 1'b1);
+      mirror_window();
+      fenced = bags_of(0, '{4, 4, 4, 4, 4, 4, 4, 4});
+      fenced.fixed_index = rows;
+      fenced.fence       = 1'b1;
+      run_jobs('{fenced});
+      $display("cycle %0d: round %0d of updates answered, %0d WR so far", cycle, round, ddr_writes[0]);
+    end
+    wait_jobs(1_000_000);
+    phy_log_on = 1'b0;
+    chan_read(0, CNT_FORCED, forced_after);
+
+    // A refresh inside a drain has eight WRs in the 32 cycles before it and
+    // one in the 32 cycles after it.
+    in_drain = 0;
+    foreach (phy_ref_log[i]) begin
+      int unsigned writes_before;
+      bit          writes_after;
+      writes_before = 0;
+      writes_after  = 1'b0;
+      foreach (phy_wr_log[k]) begin
+        if (phy_wr_log[k] < phy_ref_log[i] && phy_wr_log[k] + 32 >= phy_ref_log[i]) writes_before++;
+        if (phy_wr_log[k] > phy_ref_log[i] && phy_wr_log[k] <= phy_ref_log[i] + 32) writes_after = 1'b1;
+      end
+      if (writes_before >= 8 && writes_after) in_drain++;
+    end
+    $display("%0d WR and %0d refreshes logged, %0d refreshes inside a drain, %0d forced",
+             phy_wr_log.size(), phy_ref_log.size(), in_drain, forced_after - forced_before);
+    if (in_drain == 0) fail("no refresh was issued inside a write drain");
+    if (forced_after == forced_before) fail("no refresh was forced during the updates");
+  endtask
+
+  // ==========================================================================
+  // 15. Fallback REFAB with banks at the pull-in floor
+  // ==========================================================================
+  task automatic heavy_reads(table_info t, bit cold_groups, int unsigned job_count);
+    int unsigned pool[$];
+    job_spec     specs[$];
+    for (int unsigned r = 0; r < t.rows; r++) begin
+      if ((((r >> 4) & 3) >= 2) == cold_groups) pool.push_back(r);
+    end
+    for (int i = 0; i < job_count; i++) begin
+      specs.push_back(new_spec(0, 64, 48, 64, i[0]));
+      specs[i].row_pool = pool;
+    end
+    run_jobs(specs);
+    wait_jobs(1_000_000);
+  endtask
+
+  task automatic test_fallback_floor();
+    table_info       t;
+    int unsigned     every_row[$];
+    longint unsigned refab_start[NUM_CHANNELS];
+    timing_set[T_REFI] = timing_reset[T_REFI] / 2;
+    // Threshold 0 lets the first forced refresh fall back to REFAB
+    start_phase(ref_ctrl_value(1'b1, REF_PER_BANK, 8, 8, 0));
+    t = new_table(0, 34'h0010_0000, 2048, 128, 4);
+    load_table(t, every_row);
+    program_table(t);
+    enable_engine();
+
+    // Idle spell: pull-in takes every bank to the floor
+    wait_cycles(12_000);
+    for (int c = 0; c < NUM_CHANNELS; c++) begin
+      $display("cycle %0d: channel %0d device debt %0d to %0d after the idle spell", cycle, c,
+               ddr_debt_low[c], ddr_debt_high[c]);
+      if (ddr_debt_high[c] > evn_ddr_pkg::DEBT_FLOOR + 1) begin
+        fail($sformatf("channel %0d: a bank owes %0d after the idle spell, above the floor of %0d", c,
+                       ddr_debt_high[c], evn_ddr_pkg::DEBT_FLOOR));
+      end
+    end
+
+    // Reads to bank groups 0 and 1 while 2 and 3 sit at the floor, then the
+    // other way round, so banks hit by a fallback at the floor later climb to
+    // their postpone limit.
+    clear_refresh_events();
+    foreach (refab_start[c]) refab_start[c] = ddr_refab[c];
+    heavy_reads(t, 1'b0, 2);
+    heavy_reads(t, 1'b1, 2);
+    for (int c = 0; c < NUM_CHANNELS; c++) begin
+      logic [31:0] forced;
+      logic [31:0] postponed;
+      logic [31:0] most_owed;
+      chan_read(c, CNT_FORCED, forced);
+      chan_read(c, CNT_POSTPONED, postponed);
+      most_owed = 0;
+      for (int b = 0; b < NUM_BANKS; b++) begin
+        logic [31:0] owed;
+        chan_read(c, CNT_MAX_LAG + 4 * b, owed);
+        if (owed > most_owed) most_owed = owed;
+      end
+      $display("channel %0d: %0d REFAB under heavy reads, %0d with a bank at the floor, %0d REFPB, %0d forced, %0d postponed, most owed %0d",
+               c, ddr_refab[c] - refab_start[c], refab_at_floor[c], ddr_refpb[c], forced, postponed,
+               most_owed);
+      if (ddr_refab[c] == refab_start[c]) fail($sformatf("channel %0d: no fallback REFAB", c));
+      else if (refab_at_floor[c] == 0) fail($sformatf("channel %0d: no fallback REFAB met a bank at the floor", c));
+    end
+    compare_refresh_counters();
+  endtask
+
+  // ==========================================================================
+  // 16. Self-refresh entry with refreshes owed
+  // ==========================================================================
+  task automatic test_self_refresh();
+    localparam int unsigned POSTPONE = 8;
+    logic [31:0]     ref_value;
+    longint unsigned start;
+    bit              entered;
+    bit              left;
+    bit              owed;
+
+    // Per-bank mode without pull-in, so reads leave refreshes owed
+    ref_value = ref_ctrl_value(1'b1, REF_PER_BANK, POSTPONE, 0, 4);
+    start_phase(ref_value);
+    add_table(0, 34'h0010_0000, 2048, 128);
+    enable_engine();
+    run_jobs('{new_spec(0, 64, 32, 64, 1'b1), new_spec(0, 64, 32, 64)});
+    start = cycle;
+    owed  = 1'b0;
+    while (!owed && cycle - start < 40_000) begin
+      wait_cycles(16);
+      owed = 1'b1;
+      foreach (ddr_debt_high[c]) if (ddr_debt_high[c] < 2) owed = 1'b0;
+    end
+    if (!owed) fail("no bank owed two refreshes under reads, so entry was not tried with refreshes owed");
+
+    // Request under reads
+    $display("cycle %0d: self-refresh requested, device debt %0d to %0d", cycle, ddr_debt_low[0],
+             ddr_debt_high[0]);
+    reg_write(REG_REF_CTRL, ref_value | (32'(1) << REF_SR_REQ_BIT));
+    start   = cycle;
+    entered = 1'b0;
+    while (!entered && cycle - start < 40_000) begin
+      wait_cycles(8);
+      entered = 1'b1;
+      foreach (ddr_sre[c]) if (ddr_sre[c] == 0) entered = 1'b0;
+    end
+    if (!entered) begin
+      fail($sformatf("self-refresh never entered in %0d cycles after the request", cycle - start));
+    end else begin
+      $display("cycle %0d: every channel in self-refresh, %0d cycles after the request, %0d jobs completed",
+               cycle, cycle - start, jobs_checked);
+      // Device debt runs ahead of a staggered ledger by at most one
+      foreach (sre_debt[c]) begin
+        $display("channel %0d: device debt at most %0d at entry", c, sre_debt[c]);
+        if (sre_debt[c] > int'(POSTPONE) - 2 + 1) begin
+          fail($sformatf("channel %0d entered self-refresh with a device debt of %0d, limit %0d less two",
+                         c, sre_debt[c], POSTPONE));
+        end
+      end
+      wait_cycles(4 * timing_now[T_REFI] / 2);
+    end
+
+    // Release and exit
+    reg_write(REG_REF_CTRL, ref_value);
+    start = cycle;
+    left  = 1'b0;
+    while (!left && cycle - start < 4000) begin
+      wait_cycles(8);
+      left = 1'b1;
+      foreach (ddr_srx[c]) if (ddr_srx[c] != ddr_sre[c]) left = 1'b0;
+    end
+    if (!left) fail("self-refresh not left after the request was cleared");
+    wait_jobs(400_000);
+    run_jobs('{new_spec(0, 16, 8, 32, 1'b1)});
+    wait_jobs();
+    foreach (ddr_sre[c]) $display("channel %0d: %0d SRE, %0d SRX", c, ddr_sre[c], ddr_srx[c]);
+  endtask
+
+  // ==========================================================================
+  // 17. Throughput with refresh against refresh disabled
+  // ==========================================================================
+  task automatic ratio_phase(string name, logic [31:0] ref_value, int unsigned percent,
+                             output real rate);
+    localparam longint unsigned TABLE_BYTES = 64'h4000_0000;
+    int unsigned     table_rows;
+    int unsigned     job_count;
+    int unsigned     warmup;
+    int unsigned     window;
+    int unsigned     rows_needed[$];
+    int unsigned     update_rows[$];
+    bit              row_seen[int unsigned];
+    job_spec         specs[$];
+    table_info       t;
+    longint unsigned busy_start;
+    longint unsigned reads_start;
+    longint unsigned writes_start;
+    longint unsigned cycle_start;
+    longint unsigned reads;
+    longint unsigned writes;
+
+    if (!$value$plusargs("RATIO_JOBS=%d", job_count)) job_count = 3;
+    if (!$value$plusargs("RATIO_WARMUP=%d", warmup)) warmup = 5000;
+    if (!$value$plusargs("RATIO_WINDOW=%d", window)) window = 30000;
+    table_rows = TABLE_BYTES / 96;
+    start_phase(ref_value);
+    if (!ref_value[REF_ENABLE_BIT]) device_timing(T_REFI, LAG_OFF_TCK);
+    t = new_table(0, 0, table_rows, 128, 3);
+    for (int i = 0; i < job_count; i++) begin
+      job_spec s;
+      s = new_spec(0, 64, 64, 64);
+      for (int p = 0; p < 64 * 64; p++) begin
+        int unsigned row;
+        row = $urandom_range(table_rows - 1);
+        s.fixed_index.push_back(row);
+        if (!row_seen.exists(row)) begin
+          row_seen[row] = 1'b1;
+          rows_needed.push_back(row);
+        end
+      end
+      specs.push_back(s);
+    end
+    while (update_rows.size() < 4096) begin
+      int unsigned row;
+      row = $urandom_range(table_rows - 1);
+      if (!row_seen.exists(row)) update_rows.push_back(row);
+    end
+    load_table(t, rows_needed, 3, 1);
+    program_table(t);
+    enable_engine();
+    if (percent > 0) begin
+      updates_run = 1'b1;
+      fork
+        row_updates(t, update_rows, percent);
+      join_none
+    end
+    run_jobs(specs);
+
+    wait_cycles(warmup);
+    busy_start   = sum_of(ddr_busy);
+    reads_start  = sum_of(ddr_reads);
+    writes_start = sum_of(ddr_writes);
+    cycle_start  = cycle;
+    wait_cycles(window);
+    reads  = sum_of(ddr_reads) - reads_start;
+    writes = sum_of(ddr_writes) - writes_start;
+    rate   = real'(sum_of(ddr_busy) - busy_start) / real'(NUM_CHANNELS * (cycle - cycle_start));
+    if (jobs_checked == jobs.size()) fail($sformatf("%s: the jobs ended inside the measurement window", name));
+    $display("%s: %0.4f bursts per cycle, %0d RD and %0d WR (%0.1f%% writes), %0d REFAB, %0d REFPB",
+             name, rate, reads, writes, 100.0 * real'(writes) / real'(reads + writes),
+             sum_of(ddr_refab), sum_of(ddr_refpb));
+    updates_run = 1'b0;
+    wait_jobs(1_000_000);
+  endtask
+
+  task automatic test_refresh_ratio();
+    logic [31:0] no_refresh;
+    logic [31:0] per_bank;
+    logic [31:0] all_bank;
+    logic [31:0] round_robin;
+    real         base[2];
+    real         rate[2][3];
+    string       label[3] = '{"per-bank", "all-bank", "round-robin per-bank"};
+    no_refresh  = ref_ctrl_value(1'b0, REF_ALL_BANK, 8, 8, 4);
+    per_bank    = ref_ctrl_value(1'b1, REF_PER_BANK, 8, 8, 4);
+    all_bank    = ref_ctrl_value(1'b1, REF_ALL_BANK, 8, 8, 4);
+    round_robin = ref_ctrl_value(1'b1, REF_ROUND, 8, 8, 4);
+    $display("tREFI %0d tCK, tRFCab %0d tCK, tRFCpb %0d tCK", timing_reset[T_REFI],
+             timing_reset[T_RFCAB], timing_reset[T_RFCPB]);
+    for (int writes = 0; writes < 2; writes++) begin
+      int unsigned percent;
+      string       traffic;
+      percent = writes ? 30 : 0;
+      traffic = writes ? "reads with 30% row updates" : "reads only";
+      ratio_phase({traffic, ", refresh disabled"}, no_refresh, percent, base[writes]);
+      ratio_phase({traffic, ", per-bank"}, per_bank, percent, rate[writes][0]);
+      ratio_phase({traffic, ", all-bank"}, all_bank, percent, rate[writes][1]);
+      ratio_phase({traffic, ", round-robin per-bank"}, round_robin, percent, rate[writes][2]);
+    end
+    for (int writes = 0; writes < 2; writes++) begin
+      string traffic;
+      traffic = writes ? "reads with 30% row updates" : "reads only";
+      $display("refresh throughput ratio: %0.1f%% (target 95%%), %s, per-bank",
+               100.0 * rate[writes][0] / base[writes], traffic);
+      for (int m = 1; m < 3; m++) begin
+        $display("%s throughput ratio, for information: %0.1f%%, %s", label[m],
+                 100.0 * rate[writes][m] / base[writes], traffic);
+      end
+    end
   endtask

@@ -346,6 +346,23 @@ module tb_top
   event            timing_event;
   longint unsigned ddr_busy[NUM_CHANNELS];
   int unsigned     ddr_errors[NUM_CHANNELS];
+  longint unsigned ddr_reads[NUM_CHANNELS];
+  longint unsigned ddr_writes[NUM_CHANNELS];
+  longint unsigned ddr_refab[NUM_CHANNELS];
+  longint unsigned ddr_refpb[NUM_CHANNELS];
+  longint unsigned ddr_sre[NUM_CHANNELS];
+  longint unsigned ddr_srx[NUM_CHANNELS];
+  longint unsigned ddr_tck[NUM_CHANNELS];
+  longint          ddr_mrw_tck[NUM_CHANNELS];
+  int              ddr_debt_low[NUM_CHANNELS];
+  int              ddr_debt_high[NUM_CHANNELS];
+
+  // Refresh events at the PHY, kept from the last clear_refresh_events()
+  int unsigned     refab_at_floor[NUM_CHANNELS];
+  int              sre_debt[NUM_CHANNELS];
+  bit              phy_log_on;
+  longint unsigned phy_wr_log[$];
+  longint unsigned phy_ref_log[$];
 
   // The engine's flops still hold their old state at the first edge of a
   // reset, so the devices ignore that one edge. From the second edge on the
@@ -376,10 +393,59 @@ module tb_top
     always @(timing_event) u_ddr.set_timing(timing_index, timing_value);
 
     always @(posedge clk) begin
-      ddr_busy[c]   = u_ddr.busy_count;
-      ddr_errors[c] = u_ddr.error_count;
+      ddr_busy[c]    = u_ddr.busy_count;
+      ddr_errors[c]  = u_ddr.error_count;
+      ddr_reads[c]   = u_ddr.command_count[CMD_RD];
+      ddr_writes[c]  = u_ddr.command_count[CMD_WR];
+      ddr_refab[c]   = u_ddr.command_count[CMD_REFAB];
+      ddr_refpb[c]   = u_ddr.command_count[CMD_REFPB];
+      ddr_sre[c]     = u_ddr.command_count[CMD_SRE];
+      ddr_srx[c]     = u_ddr.command_count[CMD_SRX];
+      ddr_tck[c]     = 2 * u_ddr.cycle;
+      ddr_mrw_tck[c] = u_ddr.mrw_time;
+      ddr_debt_low[c]  = u_ddr.debt[0];
+      ddr_debt_high[c] = u_ddr.debt[0];
+      foreach (u_ddr.debt[b]) begin
+        if (u_ddr.debt[b] < ddr_debt_low[c]) ddr_debt_low[c] = u_ddr.debt[b];
+        if (u_ddr.debt[b] > ddr_debt_high[c]) ddr_debt_high[c] = u_ddr.debt[b];
+      end
+    end
+
+    // Commands are stable at the falling edge, ahead of the device's update,
+    // so the debts seen here are those the command meets.
+    always @(negedge clk) begin
+      if (rst_n) begin
+        for (int slot = 0; slot < 2; slot++) begin
+          if (device_cmd_valid[c][slot]) begin
+            case (phy_cmd[c][slot].cmd)
+              CMD_REFAB: begin
+                bit at_floor;
+                at_floor = 1'b0;
+                foreach (u_ddr.debt[b]) if (u_ddr.debt[b] <= evn_ddr_pkg::DEBT_FLOOR) at_floor = 1'b1;
+                if (u_ddr.lag_armed && at_floor) refab_at_floor[c]++;
+                if (phy_log_on && c == 0) phy_ref_log.push_back(cycle);
+              end
+              CMD_REFPB: if (phy_log_on && c == 0) phy_ref_log.push_back(cycle);
+              CMD_WR:    if (phy_log_on && c == 0) phy_wr_log.push_back(cycle);
+              CMD_SRE: begin
+                foreach (u_ddr.debt[b]) if (u_ddr.debt[b] > sre_debt[c]) sre_debt[c] = u_ddr.debt[b];
+              end
+              default: ;
+            endcase
+          end
+        end
+      end
     end
   end
+
+  function automatic void clear_refresh_events();
+    foreach (refab_at_floor[c]) begin
+      refab_at_floor[c] = 0;
+      sre_debt[c]       = evn_ddr_pkg::DEBT_FLOOR;
+    end
+    phy_wr_log.delete();
+    phy_ref_log.delete();
+  endfunction
 
   // ==========================================================================
   // Checks on the engine's own outputs
@@ -436,18 +502,24 @@ module tb_top
     $display("test %s: %0d channels, %0d banks, queues %0d/%0d, reorder buffer %0d KB", test_name,
              NUM_CHANNELS, NUM_BANKS, RQ_DEPTH, WQ_DEPTH, ROB_KBYTES);
     case (test_name)
-      "smoke":        test_smoke();
-      "empty":        test_empty();
-      "longbag":      test_long_bag();
-      "backpressure": test_backpressure();
-      "errors":       test_errors();
-      "reset":        test_reset();
-      "fence":        test_fence();
-      "nine_row":     test_nine_row();
-      "bag_error":    test_bag_error();
-      "host_abort":   test_host_abort();
-      "utilization":  test_utilization();
-      default:        $fatal(1, "unknown test %s", test_name);
+      "smoke":            test_smoke();
+      "empty":            test_empty();
+      "longbag":          test_long_bag();
+      "backpressure":     test_backpressure();
+      "errors":           test_errors();
+      "reset":            test_reset();
+      "fence":            test_fence();
+      "nine_row":         test_nine_row();
+      "bag_error":        test_bag_error();
+      "host_abort":       test_host_abort();
+      "utilization":      test_utilization();
+      "refresh_tight":    test_refresh_tight();
+      "refresh_per_bank": test_refresh_per_bank();
+      "drain_force":      test_drain_force();
+      "fallback_floor":   test_fallback_floor();
+      "self_refresh":     test_self_refresh();
+      "refresh_ratio":    test_refresh_ratio();
+      default:            $fatal(1, "unknown test %s", test_name);
     endcase
     finish_test();
   end

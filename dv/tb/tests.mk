@@ -97,3 +97,78 @@ top_utilization_C     := dv/model/evn_model.c
 top_utilization_ARGS  := +TEST=utilization +UTIL_JOBS=10 +UTIL_WARMUP=10000 +UTIL_WINDOW=100000
 top_utilization_SEED  := 22
 top_utilization_RANDSTATE := evn_top
+
+TESTS += top_refresh_tight
+top_refresh_tight_FILES := dv/tb/top.f
+top_refresh_tight_TOP   := tb_top
+top_refresh_tight_C     := dv/model/evn_model.c
+top_refresh_tight_ARGS  := +TEST=refresh_tight
+top_refresh_tight_SEED  := 23
+top_refresh_tight_RANDSTATE := evn_top
+
+TESTS += top_refresh_per_bank
+top_refresh_per_bank_FILES := dv/tb/top.f
+top_refresh_per_bank_TOP   := tb_top
+top_refresh_per_bank_C     := dv/model/evn_model.c
+top_refresh_per_bank_ARGS  := +TEST=refresh_per_bank
+top_refresh_per_bank_SEED  := 24
+top_refresh_per_bank_RANDSTATE := evn_top
+
+TESTS += top_drain_force
+top_drain_force_FILES := dv/tb/top.f
+top_drain_force_TOP   := tb_top
+top_drain_force_C     := dv/model/evn_model.c
+top_drain_force_ARGS  := +TEST=drain_force
+top_drain_force_SEED  := 25
+top_drain_force_RANDSTATE := evn_top
+
+TESTS += top_fallback_floor
+top_fallback_floor_FILES := dv/tb/top.f
+top_fallback_floor_TOP   := tb_top
+top_fallback_floor_C     := dv/model/evn_model.c
+top_fallback_floor_ARGS  := +TEST=fallback_floor
+top_fallback_floor_SEED  := 26
+top_fallback_floor_RANDSTATE := evn_top
+
+TESTS += top_self_refresh
+top_self_refresh_FILES := dv/tb/top.f
+top_self_refresh_TOP   := tb_top
+top_self_refresh_C     := dv/model/evn_model.c
+top_self_refresh_ARGS  := +TEST=self_refresh
+top_self_refresh_SEED  := 27
+top_self_refresh_RANDSTATE := evn_top
+
+TESTS += top_refresh_ratio
+top_refresh_ratio_FILES := dv/tb/top.f
+top_refresh_ratio_TOP   := tb_top
+top_refresh_ratio_C     := dv/model/evn_model.c
+top_refresh_ratio_ARGS  := +TEST=refresh_ratio
+top_refresh_ratio_SEED  := 28
+top_refresh_ratio_RANDSTATE := evn_top
+
+# ============================================================================
+# Other builds
+# ============================================================================
+TESTS += top_smoke_4ch
+top_smoke_4ch_FILES := dv/tb/top.f
+top_smoke_4ch_TOP   := tb_top
+top_smoke_4ch_C     := dv/model/evn_model.c
+top_smoke_4ch_ARGS  := +TEST=smoke -G NUM_CHANNELS=4
+top_smoke_4ch_SEED  := 29
+top_smoke_4ch_RANDSTATE := evn_top
+
+TESTS += top_backpressure_2ch_b8
+top_backpressure_2ch_b8_FILES := dv/tb/top.f
+top_backpressure_2ch_b8_TOP   := tb_top
+top_backpressure_2ch_b8_C     := dv/model/evn_model.c
+top_backpressure_2ch_b8_ARGS  := +TEST=backpressure -G NUM_CHANNELS=2 -G NUM_BANKS=8 -G RQ_DEPTH=16 -G WQ_DEPTH=16 -G ROB_KBYTES=8
+top_backpressure_2ch_b8_SEED  := 30
+top_backpressure_2ch_b8_RANDSTATE := evn_top
+
+TESTS += top_smoke_q32
+top_smoke_q32_FILES := dv/tb/top.f
+top_smoke_q32_TOP   := tb_top
+top_smoke_q32_C     := dv/model/evn_model.c
+top_smoke_q32_ARGS  := +TEST=smoke -G RQ_DEPTH=32 -G WQ_DEPTH=32
+top_smoke_q32_SEED  := 31
+top_smoke_q32_RANDSTATE := evn_top
