@@ -15,6 +15,7 @@ copy=${MUTANT_DIR:-build/mutants}/$id
 IFS=$'\t' read -r _ unit file line _ old new test \
   < <(awk -F'\t' -v id="$id" '!/^#/ && $1 == id' dv/mutants/mutants.tsv)
 [ -n "${test:-}" ] || { echo "$id no such row"; exit 1; }
+test=${MUTANT_TEST:-$test}
 
 report() {
   echo "$id $unit $1 $test"
