@@ -7,10 +7,12 @@
 MUTANT_UNITS    ?= pool rob
 MUTANT_TABLE    := dv/mutants/mutants.tsv
 MUTANT_DIR      := $(BUILD)/mutants
+# A row with a ninth column is waived, and that column gives the reason.
 MUTANT_ROWS      = $(shell awk -F'\t' -v units=" $(MUTANT_UNITS) " \
-                     '!/^\#/ && index(units, " " $$2 " ") { print $$1 }' $(MUTANT_TABLE))
+                     '!/^\#/ && index(units, " " $$2 " ") && $$9 == "" { print $$1 }' $(MUTANT_TABLE))
 MUTANT_TESTS     = $(shell awk -F'\t' -v units=" $(MUTANT_UNITS) " \
-                     '!/^\#/ && index(units, " " $$2 " ") { print $$8 }' $(MUTANT_TABLE) | sort -u)
+                     '!/^\#/ && index(units, " " $$2 " ") && $$9 == "" { print $$8 }' $(MUTANT_TABLE) | sort -u)
+MUTANT_WAIVED    = $(shell awk -F'\t' '!/^\#/ && $$9 != "" { print $$1 }' $(MUTANT_TABLE))
 
 .PHONY: mutants
 mutants:
@@ -25,6 +27,7 @@ mutants:
 	printf '%s\n' $$rows | MUTANT_DIR=$(MUTANT_DIR) xargs -P $(JOBS) -n 1 dv/mutants/run.sh \
 	  | sort >$(MUTANT_DIR)/results.txt; \
 	cat $(MUTANT_DIR)/results.txt; \
+	for row in $(MUTANT_WAIVED); do echo "$$row waived"; done; \
 	killed=$$(grep -c ' killed ' $(MUTANT_DIR)/results.txt); \
 	survived=$$(grep -c ' survived ' $(MUTANT_DIR)/results.txt); \
 	echo "$$killed killed, $$survived survived"; \
