@@ -74,6 +74,7 @@
     enable_engine();
     run_jobs('{new_spec(0, 6, 1, 12, 1'b1)});
     wait_jobs();
+    check_burst_counters();
   endtask
 
   // ==========================================================================
@@ -728,6 +729,55 @@
   endtask
 
   // ==========================================================================
+  // Channel counters
+  // ==========================================================================
+  localparam int unsigned IDLE_POLLS   = 200;
+  localparam int unsigned CYCLES_SLACK = 2;
+
+  // Counters are not cleared: CTRL.CLEAR is never written, so the engine's
+  // counts and the devices' counts both start at the last reset. Once the
+  // engine is idle and the window has no write open, CHAN[c] bursts equals
+  // the device's busy cycles, one RD or WR each. CYCLES advances with the
+  // clock between two reads.
+  task automatic check_burst_counters();
+    logic [31:0]     status;
+    logic [31:0]     bursts;
+    logic [31:0]     cycles_first;
+    logic [31:0]     cycles_second;
+    longint unsigned cycle_first;
+    longint unsigned cycle_second;
+    int unsigned     polls;
+    u_win.wait_idle();
+    polls = 0;
+    do begin
+      wait_cycles(16);
+      reg_read(REG_STATUS, status);
+      polls++;
+    end while (status[STATUS_BUSY] && polls < IDLE_POLLS);
+    if (status[STATUS_BUSY]) fail("counters: STATUS.BUSY still set before the counters are read");
+    wait_cycles(64);
+    for (int c = 0; c < NUM_CHANNELS; c++) begin
+      chan_read(c, CNT_BURSTS, bursts);
+      $display("channel %0d: %0d bursts counted, device busy %0d cycles (%0d RD, %0d WR)", c, bursts,
+               ddr_busy[c], ddr_reads[c], ddr_writes[c]);
+      if (bursts != 32'(ddr_busy[c])) begin
+        fail($sformatf("channel %0d counts %0d bursts, the device was busy %0d cycles", c, bursts, ddr_busy[c]));
+      end
+    end
+    cycle_first = cycle;
+    reg_read(REG_CYCLES_LO, cycles_first);
+    wait_cycles(100);
+    cycle_second = cycle;
+    reg_read(REG_CYCLES_LO, cycles_second);
+    $display("CYCLES advanced %0d over %0d clock cycles", cycles_second - cycles_first, cycle_second - cycle_first);
+    if (cycles_second - cycles_first + CYCLES_SLACK < 32'(cycle_second - cycle_first)
+        || cycles_second - cycles_first > 32'(cycle_second - cycle_first) + CYCLES_SLACK) begin
+      fail($sformatf("CYCLES advanced %0d over %0d clock cycles", cycles_second - cycles_first,
+                     cycle_second - cycle_first));
+    end
+  endtask
+
+  // ==========================================================================
   // 12. All-bank refresh with postpone 1 and pull-in 0
   // ==========================================================================
   task automatic test_refresh_tight();
@@ -1098,4 +1148,51 @@
                  100.0 * rate[writes][m] / base[writes], traffic);
       end
     end
+  endtask
+
+  // ==========================================================================
+  // 19. Per-bank refresh rate on an idle channel
+  // ==========================================================================
+  // Per-bank mode, postpone 8, pull-in 0, tREFI of 1,562 tCK, which 8 and 16
+  // banks do not divide. T is the time in tCK from the last MRW of the init
+  // sequence. The engine's end of the sequence lies at most INIT_SLACK after
+  // it, and bank k accrues once per tREFI at its stagger, which lies anywhere
+  // in the interval. So bank k has between floor((T - INIT_SLACK) / tREFI) - 1
+  // and floor(T / tREFI) + 1 accruals by T. With pull-in 0 no REFPB comes
+  // before its accrual, and an idle channel pays each accrual within
+  // REFRESH_DELAY tCK, so the count lies between the accruals by T less
+  // REFRESH_DELAY and the accruals by T. T is taken half an interval past a
+  // boundary, so with INIT_SLACK + REFRESH_DELAY below tREFI / 2 each bank's
+  // REFPB count lies in [floor(T / tREFI) - 1, floor(T / tREFI) + 1].
+  localparam int unsigned RATE_REFI      = 1562;
+  localparam int unsigned RATE_INTERVALS = 150;
+  localparam int unsigned REFRESH_DELAY  = 200;
+
+  task automatic test_refresh_rate();
+    longint unsigned elapsed;
+    longint unsigned intervals;
+    timing_set[T_REFI] = RATE_REFI;
+    start_phase(ref_ctrl_value(1'b1, REF_PER_BANK, 8, 0, 4));
+    enable_engine();
+    while (ddr_tck[0] - longint'(ddr_mrw_tck[0]) < RATE_INTERVALS * RATE_REFI + RATE_REFI / 2) wait_cycles(16);
+    for (int c = 0; c < NUM_CHANNELS; c++) begin
+      elapsed   = ddr_tck[c] - longint'(ddr_mrw_tck[c]);
+      intervals = elapsed / timing_now[T_REFI];
+      if (elapsed % timing_now[T_REFI] < INIT_SLACK + REFRESH_DELAY) begin
+        fail($sformatf("channel %0d: sample %0d tCK past a boundary, too close for the bound", c,
+                       elapsed % timing_now[T_REFI]));
+      end
+      $display("channel %0d: %0d tCK since the init sequence, %0d intervals of %0d tCK, %0d REFPB, %0d REFAB",
+               c, elapsed, intervals, timing_now[T_REFI], ddr_refpb[c], ddr_refab[c]);
+      if (ddr_refab[c] != 0) fail($sformatf("channel %0d: %0d REFAB on an idle channel in per-bank mode", c, ddr_refab[c]));
+      for (int b = 0; b < NUM_BANKS; b++) begin
+        longint unsigned refpb;
+        refpb = ddr_bank_refresh[c][b] - ddr_refab[c];
+        if (refpb + 1 < intervals || refpb > intervals + 1) begin
+          fail($sformatf("channel %0d bank %0d: %0d REFPB in %0d tCK, outside %0d to %0d at one per tREFI of %0d tCK",
+                         c, b, refpb, elapsed, intervals - 1, intervals + 1, timing_now[T_REFI]));
+        end
+      end
+    end
+    compare_refresh_counters();
   endtask

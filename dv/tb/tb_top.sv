@@ -356,6 +356,7 @@ module tb_top
   longint          ddr_mrw_tck[NUM_CHANNELS];
   int              ddr_debt_low[NUM_CHANNELS];
   int              ddr_debt_high[NUM_CHANNELS];
+  longint unsigned ddr_bank_refresh[NUM_CHANNELS][MAX_BANKS];
 
   // Refresh events at the PHY, kept from the last clear_refresh_events()
   int unsigned     refab_at_floor[NUM_CHANNELS];
@@ -403,6 +404,7 @@ module tb_top
       ddr_srx[c]     = u_ddr.command_count[CMD_SRX];
       ddr_tck[c]     = 2 * u_ddr.cycle;
       ddr_mrw_tck[c] = u_ddr.mrw_time;
+      foreach (u_ddr.refresh_count[b]) ddr_bank_refresh[c][b] = u_ddr.refresh_count[b];
       ddr_debt_low[c]  = u_ddr.debt[0];
       ddr_debt_high[c] = u_ddr.debt[0];
       foreach (u_ddr.debt[b]) begin
@@ -519,6 +521,7 @@ module tb_top
       "fallback_floor":   test_fallback_floor();
       "self_refresh":     test_self_refresh();
       "refresh_ratio":    test_refresh_ratio();
+      "refresh_rate":     test_refresh_rate();
       default:            $fatal(1, "unknown test %s", test_name);
     endcase
     finish_test();

@@ -146,6 +146,14 @@ top_refresh_ratio_ARGS  := +TEST=refresh_ratio
 top_refresh_ratio_SEED  := 28
 top_refresh_ratio_RANDSTATE := evn_top
 
+TESTS += top_refresh_rate
+top_refresh_rate_FILES := dv/tb/top.f
+top_refresh_rate_TOP   := tb_top
+top_refresh_rate_C     := dv/model/evn_model.c
+top_refresh_rate_ARGS  := +TEST=refresh_rate
+top_refresh_rate_SEED  := 32
+top_refresh_rate_RANDSTATE := evn_top
+
 # ============================================================================
 # Other builds
 # ============================================================================
@@ -172,3 +180,11 @@ top_smoke_q32_C     := dv/model/evn_model.c
 top_smoke_q32_ARGS  := +TEST=smoke -G RQ_DEPTH=32 -G WQ_DEPTH=32
 top_smoke_q32_SEED  := 31
 top_smoke_q32_RANDSTATE := evn_top
+
+TESTS += top_refresh_rate_2ch_b8
+top_refresh_rate_2ch_b8_FILES := dv/tb/top.f
+top_refresh_rate_2ch_b8_TOP   := tb_top
+top_refresh_rate_2ch_b8_C     := dv/model/evn_model.c
+top_refresh_rate_2ch_b8_ARGS  := +TEST=refresh_rate -G NUM_CHANNELS=2 -G NUM_BANKS=8 -G RQ_DEPTH=16 -G WQ_DEPTH=16 -G ROB_KBYTES=8
+top_refresh_rate_2ch_b8_SEED  := 33
+top_refresh_rate_2ch_b8_RANDSTATE := evn_top

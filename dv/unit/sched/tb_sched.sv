@@ -40,6 +40,11 @@ module tb_sched #(
   localparam int T_PBR_CK   = 72;
   localparam int T_RPAB_CK  = 17;
 
+  // Column spacing of the timing model, +TCCD_S and +TCCD_L, at most the
+  // reset values above, which the wait bounds below assume
+  int t_ccds = T_CCDS_CK;
+  int t_ccdl = T_CCDL_CK;
+
   // Worst cost in engine cycles of one request ahead of an aged one: write
   // recovery, precharge, activate, nine bursts at tCCD_L and a bus turnaround.
   localparam int REQUEST_COST = (T_WR_CK + T_RP_CK + T_RCD_CK + 9 * T_CCDL_CK + T_WTRL_CK) / 2;
@@ -303,6 +308,12 @@ module tb_sched #(
   int                    first_rd_bank [MAX_BANKS];
   int                    done_cycle [int];
 
+  // row-hit priority tracking
+  int                    group_cmd_at [NUM_BANK_GROUPS];
+  int                    drain_run;
+  int                    pre_hit_checks;
+  int                    hit_choice_checks;
+
   // ==========================================================================
   // Helpers
   // ==========================================================================
@@ -398,12 +409,12 @@ module tb_sched #(
             && t - s.refpb[b] >= T_RFCPB_CK && t - s.actref >= T_RRD_CK
             && t - s.faw[3] >= T_FAW_CK && t - s.preab >= T_RPAB_CK;
       CMD_RD:
-        return s.open[b] && t - s.act[b] >= T_RCD_CK && t - s.rd_bg[g] >= T_CCDL_CK
-            && t - s.rd_any >= T_CCDS_CK && t - s.wr_bg[g] >= T_WTRL_CK
+        return s.open[b] && t - s.act[b] >= T_RCD_CK && t - s.rd_bg[g] >= t_ccdl
+            && t - s.rd_any >= t_ccds && t - s.wr_bg[g] >= T_WTRL_CK
             && t - s.wr_any >= T_WTRS_CK;
       CMD_WR:
-        return s.open[b] && t - s.act[b] >= T_RCD_CK && t - s.wr_bg[g] >= T_CCDL_CK
-            && t - s.wr_any >= T_CCDS_CK && t - s.rd_any >= T_RTW_CK;
+        return s.open[b] && t - s.act[b] >= T_RCD_CK && t - s.wr_bg[g] >= t_ccdl
+            && t - s.wr_any >= t_ccds && t - s.rd_any >= T_RTW_CK;
       CMD_PRE:
         return pre_ok(s, b, t);
       CMD_PREAB: begin
@@ -1168,6 +1179,110 @@ module tb_sched #(
     end
   endtask
 
+  // A request to a row other than the open row of its bank that is past the
+  // age cap, less the slack, exempts the bank from the row-hit rules.
+  function automatic bit aged_other_row(int bank);
+    foreach (pending[i]) begin
+      if (reqs[pending[i]].bank == bank && !(ts.open[bank] && reqs[pending[i]].row == ts.row[bank])
+          && cyc - reqs[pending[i]].accepted > int'(cfg.age_cap) - AGE_SLACK) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic bit any_aged();
+    foreach (pending[i]) begin
+      if (cyc - reqs[pending[i]].accepted > int'(cfg.age_cap) - AGE_SLACK) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic bit hit_ready(int id);
+    return reqs[id].write ? rdy_wr[reqs[id].bank] : rdy_rd[reqs[id].bank];
+  endfunction
+
+  // Queued ahead of the request: an access of the other kind to its row
+  function automatic bit held_by_order(int id);
+    foreach (pending[i]) begin
+      if (reqs[pending[i]].order < reqs[id].order && reqs[pending[i]].write != reqs[id].write
+          && reqs[pending[i]].bank == reqs[id].bank && reqs[pending[i]].row == reqs[id].row) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  // A queued request may issue now: accepted at least three cycles ago, so
+  // the scheduler has seen it, with the drain state unchanged for three
+  // cycles, a read outside a drain or a piece in progress, a write in a
+  // drain, and no older access of the other kind to its row.
+  function automatic bit may_issue(int id);
+    if (cyc - reqs[id].accepted < 3 || drain_run < 3) return 1'b0;
+    if (reqs[id].write ? !drain : (drain && reqs[id].issued == 0)) return 1'b0;
+    return !held_by_order(id);
+  endfunction
+
+  // Row hit priority, from the offers and queue state at the start of the cycle.
+  // PRE rule: a PRE offered to bank b, which is not forced and holds no
+  // request past the age cap for another row, is an error while a queued
+  // read or write that may issue hits b's open row and its column ready bit
+  // (rdy_rd, rdy_wr) is set in the cycle of the offer. An issued PRE is
+  // offered in its cycle, so the rule covers it.
+  // Choice rule: with no request past the age cap and no refresh under way,
+  // take the oldest request of bank group g that hits an open row and was
+  // accepted at least three cycles ago. If it may issue, its column ready
+  // bit is set and no command went to g in the two cycles before, then an
+  // ACT or PRE offered to g for a row miss while the column slot offers
+  // nothing is an error.
+  task automatic check_row_hits();
+    int  b;
+    int  g;
+    int  oldest;
+    bit  any_hit;
+    if (!row_valid || !(row.cmd inside {CMD_ACT, CMD_PRE})) return;
+    b = bank_of(row.bg, row.ba);
+    g = group_of_bank(b);
+
+    if (row.cmd == CMD_PRE && ts.open[b] && !bank_force[b] && force_since[b] == NEVER
+        && !aged_other_row(b)) begin
+      any_hit = 1'b0;
+      foreach (pending[i]) begin
+        if (reqs[pending[i]].bank == b && reqs[pending[i]].row == ts.row[b]
+            && may_issue(pending[i])) begin
+          any_hit = 1'b1;
+          if (hit_ready(pending[i])) begin
+            fail($sformatf("PRE offered to bank %0d while %s %0d hits its open row %0d and is ready",
+                           b, reqs[pending[i]].write ? "write" : "read piece", pending[i], ts.row[b]));
+            if (trace) dump_queue();
+            break;
+          end
+        end
+      end
+      if (any_hit) pre_hit_checks++;
+    end
+
+    if (col_valid || any_aged() || rf_state != RF_IDLE || rf_request || bank_force != '0
+        || cyc - group_cmd_at[g] <= 2) return;
+    if (row.cmd == CMD_PRE && ts.open[b] && !aged_other_row(b)) begin
+      // a PRE to a bank whose open row has a hit is the rule above
+      foreach (pending[i]) if (reqs[pending[i]].bank == b && reqs[pending[i]].row == ts.row[b]) return;
+    end
+    oldest = -1;
+    foreach (pending[i]) begin
+      if (group_of_bank(reqs[pending[i]].bank) == g && ts.open[reqs[pending[i]].bank]
+          && ts.row[reqs[pending[i]].bank] == reqs[pending[i]].row
+          && cyc - reqs[pending[i]].accepted >= 3) begin
+        oldest = pending[i];
+        break;
+      end
+    end
+    if (oldest < 0 || !may_issue(oldest)) return;
+    hit_choice_checks++;
+    if (hit_ready(oldest)) begin
+      fail($sformatf("%s offered to bank %0d of bank group %0d for a row miss while %s %0d (bank %0d row %0d) hits and is ready",
+                     row.cmd.name(), b, g, reqs[oldest].write ? "write" : "read piece", oldest,
+                     reqs[oldest].bank, reqs[oldest].row));
+      if (trace) dump_queue();
+    end
+  endtask
+
   // ==========================================================================
   // Main cycle
   // ==========================================================================
@@ -1212,12 +1327,17 @@ module tb_sched #(
         wr_due_id = -1;
       end
 
+      // row-hit priority, before this cycle's commands
+      drain_run = (drain == drain_q) ? drain_run + 1 : 0;
+      check_row_hits();
+
       // issued commands in slot order
       s           = ts;
       ref_granted = 1'b0;
       col_issued  = 1'b0;
       for (int slot = 0; slot < 2; slot++) begin
         if (issue_valid[slot]) begin
+          if (!(issue[slot].cmd inside {CMD_PREAB, CMD_REFAB})) group_cmd_at[int'(issue[slot].bg)] = cyc;
           case (slot_src[slot])
             SRC_COL: begin
               col_issued = 1'b1;
@@ -1596,6 +1716,11 @@ module tb_sched #(
     if (!$value$plusargs("COUNT=%d", count)) count = 3000;
     if (!$value$plusargs("REFUSE=%d", refuse_pct)) refuse_pct = 0;
     trace = $test$plusargs("TRACE");
+    if ($value$plusargs("TCCD_S=%d", t_ccds)) $display("timing: tCCD_S %0d tCK", t_ccds);
+    if ($value$plusargs("TCCD_L=%d", t_ccdl)) $display("timing: tCCD_L %0d tCK", t_ccdl);
+    if (t_ccds < 1 || t_ccds > t_ccdl || t_ccdl > T_CCDL_CK) begin
+      $fatal(1, "tCCD_S %0d and tCCD_L %0d outside 1 <= tCCD_S <= tCCD_L <= %0d", t_ccds, t_ccdl, T_CCDL_CK);
+    end
 
     cfg.age_cap = 16'(age_cap);
     cfg.wq_high = 7'(WQ_DEPTH * 3 / 4);
@@ -1603,6 +1728,10 @@ module tb_sched #(
 
     rst_n = 1'b0;
     for (int t = 0; t < TAG_SPACE; t++) tag_owner[t] = -1;
+    for (int g = 0; g < NUM_BANK_GROUPS; g++) group_cmd_at[g] = NEVER;
+    drain_run = 0;
+    pre_hit_checks = 0;
+    hit_choice_checks = 0;
     for (int b = 0; b < MAX_BANKS; b++) begin
       force_since[b]   = NEVER;
       first_rd_bank[b] = NEVER;
@@ -1662,6 +1791,15 @@ module tb_sched #(
         $display("R5: %0d read bursts returned data of an earlier accepted write", changed_reads);
         if (changed_reads == 0) fail("R5: no read overlapped an accepted write");
       end
+      "two_groups": begin
+        // two banks in each of two bank groups, two rows each: mostly row hits
+        gen_bank_mask      = (3 << 0) | (3 << BANKS_PER_GROUP);
+        gen_rows           = 2;
+        gen_force_period   = 400;
+        gen_allbank_period = 8;
+        gen_fence_period   = 3000;
+        run_random(count, 300_000);
+      end
       "random": begin
         gen_force_period   = 400;
         gen_allbank_period = 8;
@@ -1683,6 +1821,8 @@ module tb_sched #(
     $display("%s: %0d pieces, %0d writes, %0d drains, %0d refreshes, %0d fences (longest %0d cycles), %0d auto-precharges",
              test_name, rd_accepted, wr_accepted, drain_starts, rf_count, fence_count, fence_max, ap_count);
     $display("%s: longest wait %0d cycles, age cap %0d", test_name, max_wait, cfg.age_cap);
+    $display("%s: row-hit rules checked on %0d PRE offers and %0d row-miss offers", test_name,
+             pre_hit_checks, hit_choice_checks);
     if (window > 0) begin
       $display("%s: data-bus utilization %0.1f%% (%0d bursts in %0d cycles)", test_name,
                100.0 * real'(col_cycles) / real'(window), col_cycles, window);

@@ -137,3 +137,27 @@ sched_rand_age2000_C           :=
 sched_rand_age2000_ARGS        := +TEST=random +REFUSE=20 +AGE=2000 +COUNT=4000
 sched_rand_age2000_SEED        := 61
 sched_rand_age2000_RANDSTATE   := evn_sched
+
+TESTS += sched_two_groups
+sched_two_groups_FILES         := dv/unit/sched/sched.f
+sched_two_groups_TOP           := tb_sched
+sched_two_groups_C             :=
+sched_two_groups_ARGS          := +TEST=two_groups +REFUSE=10 +COUNT=4000
+sched_two_groups_SEED          := 67
+sched_two_groups_RANDSTATE     := evn_sched
+
+TESTS += sched_ccd3
+sched_ccd3_FILES               := dv/unit/sched/sched.f
+sched_ccd3_TOP                 := tb_sched
+sched_ccd3_C                   :=
+sched_ccd3_ARGS                := +TEST=two_groups +TCCD_L=3 +TCCD_S=2 +REFUSE=10 +COUNT=4000
+sched_ccd3_SEED                := 71
+sched_ccd3_RANDSTATE           := evn_sched
+
+TESTS += sched_ccd3_b8_q16
+sched_ccd3_b8_q16_FILES        := dv/unit/sched/sched.f
+sched_ccd3_b8_q16_TOP          := tb_sched
+sched_ccd3_b8_q16_C            :=
+sched_ccd3_b8_q16_ARGS         := +TEST=two_groups +TCCD_L=3 +TCCD_S=2 +REFUSE=10 +COUNT=4000 -G NUM_BANKS=8 -G RQ_DEPTH=16 -G WQ_DEPTH=16
+sched_ccd3_b8_q16_SEED         := 73
+sched_ccd3_b8_q16_RANDSTATE    := evn_sched
