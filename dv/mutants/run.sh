@@ -45,10 +45,9 @@ OLD=$old NEW=$new awk -v at="$line" '
 # ============================================================================
 # Build and test
 # ============================================================================
-# The design is elaborated first, so a fault that does not compile is never
-# taken for a failing test.
-(cd "$copy" && slang -q --top evn_top -f rtl/macros/macros.f -f rtl/rtl.f) \
-  >"$copy/elab.log" 2>&1 || report build-error
+# The mutated design must first pass the same elaboration check as the
+# product, so a fault that does not build is never taken for a failing test.
+make -C "$copy" -s BUILD=build elab-one_channel >"$copy/elab.log" 2>&1 || report build-error
 
 timeout -k 10 "$limit" make -C "$copy" BUILD=build "build/test/$test.status" >"$copy/make.log" 2>&1
 case $? in
