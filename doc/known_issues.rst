@@ -46,7 +46,7 @@ No. Item                                  Reason and state
                                           so the device never sees an entry with refreshes owed.
                                           Power-down has no top-level test.
 9   CI longer than its aim                CI runs lint, the elaboration check, the 30 mutants and the test
-                                          suite in about 25 minutes on eight cores, against an aim of ten.
+                                          suite in about 13 minutes on eight cores, against an aim of ten.
 10  Murphi pick model cut down            Only bank 0 of the pick model is forced. With both banks
                                           forced the model passes but takes close to the five-minute
                                           limit.
