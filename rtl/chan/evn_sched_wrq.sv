@@ -253,51 +253,25 @@ module evn_sched_wrq
   // ==========================================================================
   logic [DEPTH-1:0][DEPTH-1:0] elder;
   logic [DEPTH-1:0][DEPTH-1:0] same_group;
-  logic [DEPTH-1:0][DEPTH-1:0] same_bank;
   logic [DEPTH-1:0]            first;
   logic [DEPTH-1:0]            head;
 
-  evn_sched_age #(
-      .DEPTH(DEPTH)
-  ) u_age (
-      .i_clk     (i_clk),
-      .i_rst_n   (i_rst_n),
-      .i_push    (i_push),
-      .i_push_idx(alloc_idx),
-      .o_elder   (elder)
+  evn_sched_order #(
+      .NUM_BANKS(NUM_BANKS),
+      .DEPTH    (DEPTH)
+  ) u_order (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_push      (i_push),
+      .i_push_idx  (alloc_idx),
+      .i_valid     (valid_r),
+      .i_bank      (bank_r),
+      .i_head_ok   (i_head_ok),
+      .o_elder     (elder),
+      .o_same_group(same_group),
+      .o_first     (first),
+      .o_head      (head)
   );
-
-  // Each pair is compared once and mirrored
-  always_comb begin
-    for (int i = 0; i < DEPTH; i++) begin
-      same_group[i][i] = 1'b1;
-      same_bank[i][i]  = 1'b1;
-      for (int j = i + 1; j < DEPTH; j++) begin
-        same_group[i][j] = (bank_r[i][BANK_IDX_W-1-:BG_W] == bank_r[j][BANK_IDX_W-1-:BG_W]);
-        same_bank[i][j]  = (bank_r[i] == bank_r[j]);
-        same_group[j][i] = same_group[i][j];
-        same_bank[j][i]  = same_bank[i][j];
-      end
-    end
-  end
-
-  evn_sched_oldest #(
-      .DEPTH(DEPTH)
-  ) u_first (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_cand (valid_r),
-      .i_elder(elder),
-      .i_same (same_bank),
-      .o_win  (first)
-  );
-
-  // The head is the oldest request of its bank across both queues
-  always_comb begin
-    for (int e = 0; e < DEPTH; e++) begin
-      head[e] = first[e] && i_head_ok[bank_r[e]];
-    end
-  end
 
   // ==========================================================================
   // Eligibility
