@@ -22,7 +22,7 @@ one_channel_PARAMS := -GNUM_CHANNELS=1
 # Tests
 # ============================================================================
 TESTS :=
--include $(sort $(wildcard dv/*/tests.mk dv/unit/*/tests.mk))
+-include $(sort $(wildcard dv/*/tests*.mk dv/unit/*/tests.mk))
 KNOWN_FAIL := $(shell sed -e 's/\#.*//' dv/known_failures.txt 2>/dev/null)
 
 .PHONY: all lint test elab model clean FORCE

@@ -163,6 +163,7 @@ Offset      Name              Access Fields
 0x0204      REF_IDLE          RW     15:0 power-down idle cycles, 31:16 self-refresh idle cycles
 0x0208      SCHED_AGE         RW     15:0 age cap in engine cycles
 0x020C      SCHED_WMARK       RW     6:0 high watermark, 14:8 low watermark
+0x0210      HIST_CTRL         RW     3:0 latency bin width as log2 of engine cycles
 0x0400+4i   TIMING[i]         RW     15:0 value in tCK, ``timing_e`` order
 0x0800+8i   INIT[i] word 0    RW     3:0 cmd, 5:4 bg, 7:6 ba, 13:8 col, 31:16 delay in tCK
 0x0804+8i   INIT[i] word 1    RW     16:0 row
@@ -173,7 +174,8 @@ Offset      Name              Access Fields
 0x100C+16t  TABLE[t].GEOM     RW     9:0 D, 25:16 stride in 32-byte units
 0x2000      CYCLES_LO, _HI    RO     64-bit cycle count since CLEAR or reset
 0x2100+256c CHAN[c] counters  RO     +0x00 bursts, +0x04 postponed, +0x08 forced, +0x0C REFab,
-                                     +0x10 REFpb, +0x14 tag errors, +0x40+4b max owed of bank b
+                                     +0x10 REFpb, +0x14 tag errors, +0x40+4b max owed of bank b,
+                                     +0x80+4i read latency histogram bin i (0 to 15)
 =========== ================= ====== ===========================================================
 
 4.2 Reset values
@@ -189,8 +191,26 @@ REF_CTRL           enable 1, all-bank mode, postpone 8, pull-in 8, fallback 4
 REF_IDLE           0 (power-down and self-refresh on idle are off)
 SCHED_AGE          256
 SCHED_WMARK        high 48, low 16
+HIST_CTRL          4 (bins of 16 cycles)
 TIMING             section 7.3
 ================== ==================================================================
+
+4.3 Counters
+------------
+
+Every counter is 32 bits, saturates at its maximum and is cleared by reset and
+by CTRL.CLEAR. The read latency histogram of a channel counts read pieces.
+A piece's latency is the number of rising edges of ``i_clk`` from the edge at
+which the channel accepts the piece into its read queue to the edge at which
+``i_phy_rd_valid`` returns the piece's last burst (tag of its start line plus
+its burst count minus one). A latency ``L`` falls in bin ``min(L >> W, 15)``,
+where ``W`` is HIST_CTRL's bin width, so bin 15 holds every latency of
+``15 << W`` cycles or more. Latency is measured modulo 65,536 cycles, so a
+piece held longer, for example by a self-refresh request that stays set, is
+counted in the bin of its latency modulo 65,536. A piece is counted at the
+return of its last burst, so a piece accepted before CTRL.CLEAR and returned
+after it is counted. A change of HIST_CTRL applies to pieces returned from
+the next cycle.
 
 5. Data formats
 ===============
@@ -393,15 +413,20 @@ once its piece in progress ends, and refreshed before any other command.
 The device checks refresh lag independently of the ledger. From the last MRW
 of the init sequence, each bank's debt rises by one at every tREFI boundary
 and falls by one for each refresh that covers it, to at least -8. The debt
-does not rise in self-refresh, where the device refreshes itself. A debt
-above 8 is a missed deadline.
+keeps rising in self-refresh, where the device refreshes every bank once for
+each full tREFI since SRE, so a stay shorter than tREFI may hold no refresh. A
+debt above 8 is a missed deadline.
 
 Self-refresh and power-down follow the rules below. Each self-refresh exit adds
 one owed refresh to every bank, because the device's own refresh timer is not
 visible and a short stay may hold no refresh. Entry is allowed only when every
 bank owes at most the postpone limit minus two and no forced refresh is
-pending. Power-down is left as soon as any bank owes the postpone limit minus
-one.
+pending. A self-refresh request takes precedence over every refresh that is
+not forced, so the manager refreshes only the banks above the postpone limit
+minus two and then enters, with the other banks still owing what they owe.
+Power-down is entered after REF_IDLE's idle time with no queued work and is
+left on new work, on a self-refresh request, and as soon as any bank owes the
+postpone limit minus one. The ledger keeps accruing in power-down.
 
 7.5 Init sequence
 -----------------

@@ -92,6 +92,7 @@
 #define EVN_REF_IDLE               0x0204u
 #define EVN_SCHED_AGE              0x0208u
 #define EVN_SCHED_WMARK            0x020Cu
+#define EVN_HIST_CTRL              0x0210u
 
 #define EVN_REF_CTRL_ENABLE        (1u << 0)
 #define EVN_REF_CTRL_MODE(m)       (((uint32_t)(m) & 0x3u) << 1)
@@ -110,11 +111,13 @@
 #define EVN_SCHED_AGE_CAP(n)       ((uint32_t)(n) & 0xFFFFu)
 #define EVN_SCHED_WMARK_HIGH(n)    ((uint32_t)(n) & 0x7Fu)
 #define EVN_SCHED_WMARK_LOW(n)     (((uint32_t)(n) & 0x7Fu) << 8)
+#define EVN_HIST_CTRL_WIDTH(n)     ((uint32_t)(n) & 0xFu)
 
 /* Reset values */
 #define EVN_REF_CTRL_RESET         0x00004881u
 #define EVN_SCHED_AGE_RESET        256u
 #define EVN_SCHED_WMARK_RESET      0x00001030u
+#define EVN_HIST_CTRL_RESET        4u
 
 /* ============================================================================
  * Timing table, values in device clocks
@@ -221,6 +224,8 @@ enum evn_cmd {
 #define EVN_CHAN_REFPB(c)          (EVN_CHAN(c) + 0x10u)
 #define EVN_CHAN_TAG_ERRORS(c)     (EVN_CHAN(c) + 0x14u)
 #define EVN_CHAN_MAX_OWED(c, b)    (EVN_CHAN(c) + 0x40u + 4u * (uint32_t)(b))
+#define EVN_CHAN_HIST(c, i)        (EVN_CHAN(c) + 0x80u + 4u * (uint32_t)(i))
+#define EVN_HIST_BINS              16u
 
 /* ============================================================================
  * Job descriptor, 64 bytes at RING_BASE + 64 * entry

@@ -73,6 +73,7 @@ package evn_reg_pkg;
   localparam logic [ADDR_W-1:0] REG_REF_IDLE     = 16'h0204;
   localparam logic [ADDR_W-1:0] REG_SCHED_AGE    = 16'h0208;
   localparam logic [ADDR_W-1:0] REG_SCHED_WMARK  = 16'h020c;
+  localparam logic [ADDR_W-1:0] REG_HIST_CTRL    = 16'h0210;
 
   localparam int REF_ENABLE_BIT   = 0;
   localparam int REF_MODE_LSB     = 1;
@@ -110,5 +111,9 @@ package evn_reg_pkg;
   localparam int CNT_REFPB          = 'h10;
   localparam int CNT_TAG_ERRORS     = 'h14;
   localparam int CNT_MAX_LAG        = 'h40;
+  localparam int CNT_HIST           = 'h80;
+  localparam int HIST_BINS          = 16;
+  localparam int HIST_WIDTH_W       = 4;
+  localparam int HIST_WIDTH_RESET   = 4;
 
 endpackage
