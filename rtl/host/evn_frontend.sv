@@ -134,6 +134,7 @@ module evn_frontend
   logic [            31:0]             ref_idle_r;
   logic [            15:0]             sched_age_r;
   logic [            14:0]             sched_wmark_r;
+  logic [HIST_WIDTH_W-1:0]             hist_width_r;
   logic [TIMING_COUNT-1:0][REFI_W-1:0] timing_r;
   logic [  INIT_DEPTH-1:0][      31:0] init_w0_r;
   logic [  INIT_DEPTH-1:0][ ROW_W-1:0] init_w1_r;
@@ -230,6 +231,7 @@ module evn_frontend
       ref_idle_r     <= '0;
       sched_age_r    <= 16'd256;
       sched_wmark_r  <= {7'd16, 1'b0, 7'd48};
+      hist_width_r   <= HIST_WIDTH_W'(HIST_WIDTH_RESET);
       init_len_r     <= '0;
       init_start_r   <= 1'b0;
       abort_r        <= 1'b0;
@@ -269,6 +271,7 @@ module evn_frontend
           REG_REF_IDLE:     ref_idle_r <= wd;
           REG_SCHED_AGE:    sched_age_r <= wd[15:0];
           REG_SCHED_WMARK:  sched_wmark_r <= {wd[14:8], 1'b0, wd[6:0]};
+          REG_HIST_CTRL:    hist_width_r <= wd[HIST_WIDTH_W-1:0];
           REG_INIT_LEN:     init_len_r <= wd[INIT_IDX_W:0];
           default: begin
           end
@@ -524,6 +527,7 @@ module evn_frontend
       REG_REF_IDLE: local_value = ref_idle_r;
       REG_SCHED_AGE: local_value = 32'(sched_age_r);
       REG_SCHED_WMARK: local_value = 32'(sched_wmark_r);
+      REG_HIST_CTRL: local_value = 32'(hist_width_r);
       REG_INIT_LEN: local_value = 32'(init_len_r);
       default: begin
       end
@@ -656,6 +660,7 @@ module evn_frontend
     o_chan_cfg.sched.wq_high              = sched_wmark_r[6:0];
     o_chan_cfg.sched.wq_low               = sched_wmark_r[14:8];
     o_chan_cfg.init_len                   = init_len_r;
+    o_chan_cfg.hist_width                 = LAT_SHIFT_W'(hist_width_r);
     for (int i = 0; i < INIT_DEPTH; i++) begin
       o_chan_cfg.init_seq[i].cmd   = cmd_e'(init_w0_r[i][3:0]);
       o_chan_cfg.init_seq[i].bg    = init_w0_r[i][5:4];

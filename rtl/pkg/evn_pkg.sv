@@ -49,6 +49,9 @@ package evn_pkg;
   localparam int FP16_W           = 16;
   localparam int COUNTER_W        = 32;
   localparam int BAG_LEN_MAX      = 65535;
+  localparam int LAT_W            = 16;
+  localparam int LAT_BIN_W        = 4;
+  localparam int LAT_SHIFT_W      = 4;
 
   // ==========================================================================
   // AXI responses
@@ -170,6 +173,7 @@ package evn_pkg;
     sched_cfg_t                          sched;
     logic [INIT_IDX_W:0]                 init_len;
     init_entry_t [INIT_DEPTH-1:0]        init_seq;
+    logic [LAT_SHIFT_W-1:0]              hist_width;
   } chan_cfg_t;
 
   // ==========================================================================
@@ -318,6 +322,8 @@ package evn_pkg;
     logic                      ref_pb;
     logic                      tag_error;
     logic                      lag_error;
+    logic                      lat_valid;
+    logic [LAT_BIN_W-1:0]      lat_bin;
     logic [MAX_BANKS-1:0][OWED_W-1:0] owed;
   } chan_events_t;
 
