@@ -5,9 +5,10 @@
 module evn_channel
   import evn_pkg::*;
 #(
-  parameter int NUM_BANKS = 16,
-  parameter int RQ_DEPTH  = 64,
-  parameter int WQ_DEPTH  = 64
+  parameter int NUM_BANKS  = 16,
+  parameter int RQ_DEPTH   = 64,
+  parameter int WQ_DEPTH   = 64,
+  parameter int PART_LINES = 256
 ) (
   input  logic                  i_clk,
   input  logic                  i_rst_n,
@@ -192,6 +193,27 @@ module evn_channel
   );
 
   // ==========================================================================
+  // Read latency
+  // ==========================================================================
+  logic                 lat_valid;
+  logic [LAT_BIN_W-1:0] lat_bin;
+
+  evn_latency #(
+    .PART_LINES (PART_LINES)
+  ) u_latency (
+    .i_clk          (i_clk),
+    .i_rst_n        (i_rst_n),
+    .i_hist_width   (i_cfg.hist_width),
+    .i_rd_valid     (i_rd_valid),
+    .i_rd_tag       (i_rd.tag),
+    .i_rd_count     (i_rd.count),
+    .i_phy_rd_valid (i_phy_rd_valid),
+    .i_phy_rd_tag   (i_phy_rd_tag),
+    .o_lat_valid    (lat_valid),
+    .o_lat_bin      (lat_bin)
+  );
+
+  // ==========================================================================
   // PHY commands and events
   // ==========================================================================
   assign o_phy_cmd_valid = issue_valid;
@@ -212,6 +234,8 @@ module evn_channel
     o_events.ref_forced    = ev_forced;
     o_events.tag_error     = tag_error;
     o_events.lag_error     = ev_lag;
+    o_events.lat_valid     = lat_valid;
+    o_events.lat_bin       = lat_bin;
     for (int slot = 0; slot < 2; slot++) begin
       if (issue_valid[slot]) begin
         if (issue[slot].cmd == CMD_RD || issue[slot].cmd == CMD_WR) begin
@@ -239,6 +263,9 @@ module evn_channel
     !(issue_valid[0] && issue_valid[1]
       && (issue[0].cmd inside {CMD_RD, CMD_WR})
       && (issue[1].cmd inside {CMD_RD, CMD_WR})));
+  // a counted piece follows a PHY return through the latency stages
+  a_lat_after_return: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_events.lat_valid |-> $past(i_phy_rd_valid, 4));
 `endif
 
 endmodule

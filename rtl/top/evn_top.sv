@@ -321,9 +321,10 @@ module evn_top
   // ==========================================================================
   for (genvar ch = 0; ch < NUM_CHANNELS; ch++) begin : g_channel
     evn_channel #(
-      .NUM_BANKS (NUM_BANKS),
-      .RQ_DEPTH  (RQ_DEPTH),
-      .WQ_DEPTH  (WQ_DEPTH)
+      .NUM_BANKS  (NUM_BANKS),
+      .RQ_DEPTH   (RQ_DEPTH),
+      .WQ_DEPTH   (WQ_DEPTH),
+      .PART_LINES (ROB_LINES / NUM_CHANNELS)
     ) u_channel (
       .i_clk           (i_clk),
       .i_rst_n         (i_rst_n),
