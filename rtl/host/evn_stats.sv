@@ -86,6 +86,38 @@ module evn_stats
   end
 
   // ==========================================================================
+  // Read latency histograms
+  // ==========================================================================
+  logic [NUM_CHANNELS-1:0][HIST_BINS-1:0][COUNTER_W-1:0] hist_r;
+  logic [NUM_CHANNELS-1:0][HIST_BINS-1:0]                hist_hit;
+  logic [NUM_CHANNELS-1:0][HIST_BINS-1:0]                hist_full;
+
+  always_comb begin
+    for (int c = 0; c < NUM_CHANNELS; c++) begin
+      for (int i = 0; i < HIST_BINS; i++) begin
+        hist_hit[c][i]  = i_chan_events[c].lat_valid && (i_chan_events[c].lat_bin == LAT_BIN_W'(i));
+        hist_full[c][i] = &hist_r[c][i];
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      hist_r <= '0;
+    end else if (i_clear) begin
+      hist_r <= '0;
+    end else begin
+      for (int c = 0; c < NUM_CHANNELS; c++) begin
+        for (int i = 0; i < HIST_BINS; i++) begin
+          if (hist_hit[c][i] && !hist_full[c][i]) begin
+            hist_r[c][i] <= hist_r[c][i] + COUNTER_W'(1);
+          end
+        end
+      end
+    end
+  end
+
+  // ==========================================================================
   // Sticky errors
   // ==========================================================================
   logic tag_event;
@@ -150,6 +182,11 @@ module evn_stats
               rd_value = AXIL_DATA_W'($signed(max_owed_r[c][b]));
             end
           end
+          for (int i = 0; i < HIST_BINS; i++) begin
+            if (rd_offset == 8'(CNT_HIST + 4 * i)) begin
+              rd_value = hist_r[c][i];
+            end
+          end
         end
       end
     end
@@ -181,6 +218,29 @@ module evn_stats
   ) |-> (cycles_r == $past(
       cycles_r
   ) + 64'd1));
+  for (genvar c = 0; c < NUM_CHANNELS; c++) begin : g_hist_checks
+    a_one_bin :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(hist_hit[c]));
+    a_bin_known :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_chan_events[c].lat_valid |-> !$isunknown(
+        i_chan_events[c].lat_bin
+    ));
+    for (genvar i = 0; i < HIST_BINS; i++) begin : g_bin
+      // a bin steps by one on its event and holds at its maximum
+      a_bin_step :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_clear |=> (hist_r[c][i] == $past(
+          hist_r[c][i]
+      )) || ($past(
+          hist_hit[c][i]
+      ) && (hist_r[c][i] == $past(
+          hist_r[c][i]
+      ) + COUNTER_W'(1))));
+      a_bin_saturate :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        !i_clear && (&hist_r[c][i]) |=> (&hist_r[c][i]));
+    end
+  end
 `endif
 
 endmodule
