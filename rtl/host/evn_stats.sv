@@ -72,7 +72,7 @@ module evn_stats
     end else begin
       for (int c = 0; c < NUM_CHANNELS; c++) begin
         for (int e = 0; e < EVENTS; e++) begin
-          if (event_hit[c][e]) begin
+          if (event_hit[c][e] && !(&count_r[c][e])) begin
             count_r[c][e] <= count_r[c][e] + COUNTER_W'(1);
           end
         end
@@ -218,6 +218,13 @@ module evn_stats
   ) |-> (cycles_r == $past(
       cycles_r
   ) + 64'd1));
+  for (genvar c = 0; c < NUM_CHANNELS; c++) begin : g_count_checks
+    for (genvar e = 0; e < EVENTS; e++) begin : g_event
+      a_count_saturate :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        !i_clear && (&count_r[c][e]) |=> (&count_r[c][e]));
+    end
+  end
   for (genvar c = 0; c < NUM_CHANNELS; c++) begin : g_hist_checks
     a_one_bin :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(hist_hit[c]));
