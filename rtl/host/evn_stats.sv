@@ -91,11 +91,27 @@ module evn_stats
   logic [NUM_CHANNELS-1:0][HIST_BINS-1:0][COUNTER_W-1:0] hist_r;
   logic [NUM_CHANNELS-1:0][HIST_BINS-1:0]                hist_hit;
   logic [NUM_CHANNELS-1:0][HIST_BINS-1:0]                hist_full;
+  logic [  LAT_STAGES-1:0]                               clear_window_r;
+  logic                                                  hist_drop;
+
+  // Pieces reach the counters LAT_STAGES cycles after their return. Those
+  // still in the channels' stages at CTRL.CLEAR returned before it, so they
+  // are dropped for that many cycles after the clear.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      clear_window_r <= '0;
+    end else begin
+      clear_window_r <= {clear_window_r[LAT_STAGES-2:0], i_clear};
+    end
+  end
+
+  assign hist_drop = |clear_window_r;
 
   always_comb begin
     for (int c = 0; c < NUM_CHANNELS; c++) begin
       for (int i = 0; i < HIST_BINS; i++) begin
-        hist_hit[c][i]  = i_chan_events[c].lat_valid && (i_chan_events[c].lat_bin == LAT_BIN_W'(i));
+        hist_hit[c][i]  = i_chan_events[c].lat_valid && !hist_drop
+                          && (i_chan_events[c].lat_bin == LAT_BIN_W'(i));
         hist_full[c][i] = &hist_r[c][i];
       end
     end

@@ -52,6 +52,7 @@ package evn_pkg;
   localparam int LAT_W            = 16;
   localparam int LAT_BIN_W        = 4;
   localparam int LAT_SHIFT_W      = 4;
+  localparam int LAT_STAGES       = 4;
 
   // ==========================================================================
   // AXI responses

@@ -265,7 +265,7 @@ module evn_channel
       && (issue[1].cmd inside {CMD_RD, CMD_WR})));
   // a counted piece follows a PHY return through the latency stages
   a_lat_after_return: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_events.lat_valid |-> $past(i_phy_rd_valid, 4));
+    o_events.lat_valid |-> $past(i_phy_rd_valid, LAT_STAGES));
 `endif
 
 endmodule
