@@ -200,17 +200,18 @@ TIMING             section 7.3
 
 Every counter is 32 bits, saturates at its maximum and is cleared by reset and
 by CTRL.CLEAR. The read latency histogram of a channel counts read pieces.
-A piece's latency is the number of rising edges of ``i_clk`` from the edge at
-which the channel accepts the piece into its read queue to the edge at which
-``i_phy_rd_valid`` returns the piece's last burst (tag of its start line plus
-its burst count minus one). A latency ``L`` falls in bin ``min(L >> W, 15)``,
+A piece's latency is the number of rising edges of ``i_clk`` after the edge at
+which the channel accepts the piece into its read queue, up to and including
+the edge at which ``i_phy_rd_valid`` returns the piece's last burst (tag of its
+start line plus its burst count minus one). A latency ``L`` falls in bin ``min(L >> W, 15)``,
 where ``W`` is HIST_CTRL's bin width, so bin 15 holds every latency of
 ``15 << W`` cycles or more. Latency is measured modulo 65,536 cycles, so a
 piece held longer, for example by a self-refresh request that stays set, is
 counted in the bin of its latency modulo 65,536. A piece is counted at the
-return of its last burst, so a piece accepted before CTRL.CLEAR and returned
-after it is counted. A change of HIST_CTRL applies to pieces returned from
-the next cycle.
+return of its last burst, and it appears in the bins five cycles after that
+return. A piece whose last burst returns after the cycle in which CTRL.CLEAR
+is written is counted, even if it was accepted before. A change of HIST_CTRL
+applies to pieces returned from the next cycle.
 
 5. Data formats
 ===============
