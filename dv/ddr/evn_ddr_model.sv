@@ -96,6 +96,14 @@ module evn_ddr_model
   int                rule_errors [RULE_COUNT];
   bit                expect_errors;
 
+  // ==========================================================================
+  // Knobs
+  // ==========================================================================
+  // Each RD adds a latency drawn from this range to READ_LATENCY. Returns
+  // stay in RD order, so a long draw also holds back the reads behind it.
+  int unsigned       extra_latency_min = 0;
+  int unsigned       extra_latency_max = 0;
+
   string             instance_name;
 
   initial begin
@@ -335,6 +343,11 @@ module evn_ddr_model
       longint unsigned  key;
       key        = memory_key(bank, banks[bank].row, command.col);
       entry.due  = cycle + longint'(READ_LATENCY) - 1;
+      if (extra_latency_max > extra_latency_min) begin
+        entry.due += longint'($urandom_range(extra_latency_max, extra_latency_min));
+      end else begin
+        entry.due += longint'(extra_latency_min);
+      end
       entry.tag  = command.tag;
       entry.data = (banks[bank].open && memory.exists(key)) ? memory[key] : '0;
       read_queue.push_back(entry);
