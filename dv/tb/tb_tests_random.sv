@@ -176,6 +176,7 @@
     reg_expect(REG_TIMING_BASE + 4 * T_FAW, 30);
     reg_expect(REG_INT_ENABLE, 32'h7);
     reg_expect(REG_RING_SIZE, ring_size);
+    reg_expect(REG_TABLE_BASE + TABLE_STRIDE_BYTES * table_id + TABLE_ROWS, tables[table_id].rows);
   endtask
 
   // ==========================================================================
@@ -187,6 +188,8 @@
     localparam int unsigned TABLE_ID = 9;
     logic [31:0]     id_value;
     logic [31:0]     cycles_value;
+    longint unsigned cycles_low;
+    longint unsigned cycles_high;
     bit              read_ok;
     bit              write_ok;
     bit              window_read_ok;
@@ -211,7 +214,6 @@
     reg_write(REG_HIST_CTRL, 32'd2);
     set_timing(T_FAW, 30);
     set_timing(T_RRD, 6);
-    check_moved_values(TABLE_ID);
     set_phy_latency(20, 60);
     u_host.read_latency_min  = 10;
     u_host.read_latency_max  = 50;
@@ -220,6 +222,7 @@
     u_host.b_valid_pct       = 30;
     u_host.out_of_order      = 1'b1;
     add_table(TABLE_ID, 34'h1_2340_0000, 1024, 256);
+    check_moved_values(TABLE_ID);
     enable_engine();
     run_jobs('{new_spec(TABLE_ID, 32, 24, 48, 1'b1), new_spec(TABLE_ID, 32, 24, 48),
                new_spec(TABLE_ID, 32, 24, 48, 1'b1), new_spec(TABLE_ID, 32, 24, 48)});
@@ -293,9 +296,12 @@
 
     // Every register back at its reset value and the engine quiet
     check_reset_values(TABLE_ID);
+    cycles_low = cycle - release_cycle;
     reg_read(REG_CYCLES_LO, cycles_value);
-    if (cycles_value > 32'(cycle - release_cycle + CYCLES_SLACK)) begin
-      fail($sformatf("CYCLES reads %0d, %0d cycles after reset", cycles_value, cycle - release_cycle));
+    cycles_high = cycle - release_cycle;
+    if (cycles_value + CYCLES_SLACK < 32'(cycles_low) || cycles_value > 32'(cycles_high + CYCLES_SLACK)) begin
+      fail($sformatf("CYCLES reads %0d in a read that started %0d and ended %0d cycles after reset",
+                     cycles_value, cycles_low, cycles_high));
     end
     wait_cycles(200);
     if (u_host.read_bursts != host_reads_at_release || u_host.write_bursts != host_writes_at_release) begin
