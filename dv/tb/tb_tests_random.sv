@@ -335,6 +335,7 @@
   localparam longint unsigned SLOT_BYTES = 64'h0100_0000;
 
   table_info       random_tables[$];
+  int unsigned     unused_table_id;
   job_info         race_jobs[$];
   int unsigned     race_new_bags;
   int unsigned     race_old_bags;
@@ -376,10 +377,11 @@
     age  = $urandom_range(600, 32);
     reg_write(REG_SCHED_WMARK, (32'(low) << 8) | 32'(high));
     reg_write(REG_SCHED_AGE, age);
+    setup_ring(16, $urandom_range(16, 3));
     $display("tFAW/tRRD %0d/%0d, tREFI %0d, tRFCpb %0d, per-bank postpone %0d pull-in %0d fallback %0d",
              timing_now[T_FAW], timing_now[T_RRD], timing_now[T_REFI], timing_now[T_RFCPB],
              random_postpone, pullin, fallback);
-    $display("watermarks %0d/%0d, age cap %0d", high, low, age);
+    $display("watermarks %0d/%0d, age cap %0d, completion queue of %0d", high, low, age, cq_size);
   endtask
 
   // Backpressure and latency on every port
@@ -417,6 +419,8 @@
     bit used_id[int unsigned];
     int unsigned slots;
     slots = memory_bytes() / SLOT_BYTES;
+    unused_table_id = $urandom_range(63);
+    used_id[unused_table_id] = 1'b1;
     for (int i = 0; i <= count; i++) begin
       int unsigned slot;
       do slot = $urandom_range(slots - 1); while (used_slot.exists(slot));
@@ -462,7 +466,7 @@
   function automatic void add_random_error(job_spec s, table_info t, int unsigned total);
     int unsigned bags;
     bags = s.bag_len.size();
-    case ($urandom_range(4))
+    case ($urandom_range(5))
       0, 1: begin
         if (total > 0) begin
           s.index_override[$urandom_range(total - 1)] = $urandom_range(1) ? 32'hffff_ffff :
@@ -474,7 +478,15 @@
         if (s.weighted && total > 0) s.weight_error_pos.push_back($urandom_range(total - 1));
         else s.offset_error_bag.push_back($urandom_range(bags));
       end
-      default: if (bags > 0) s.write_error_bag.push_back($urandom_range(bags - 1));
+      4: if (bags > 0) s.write_error_bag.push_back($urandom_range(bags - 1));
+      default: begin
+        case ($urandom_range(3))
+          0:       s.out_shift = 2 * $urandom_range(15, 1);
+          1:       s.offs_shift = $urandom_range(3, 1);
+          2:       s.idx_shift = $urandom_range(3, 1);
+          default: s.table_id = unused_table_id;
+        endcase
+      end
     endcase
   endfunction
 

@@ -41,3 +41,11 @@ top_random_4ch_q32_C     := dv/model/evn_model.c
 top_random_4ch_q32_ARGS  := +TEST=random -G NUM_CHANNELS=4 -G RQ_DEPTH=32 -G WQ_DEPTH=32
 top_random_4ch_q32_SEED  := 45
 top_random_4ch_q32_RANDSTATE := evn_top
+
+TESTS += top_reset_all_4ch_b8
+top_reset_all_4ch_b8_FILES := dv/tb/top.f
+top_reset_all_4ch_b8_TOP   := tb_top
+top_reset_all_4ch_b8_C     := dv/model/evn_model.c
+top_reset_all_4ch_b8_ARGS  := +TEST=reset_all -G NUM_CHANNELS=4 -G NUM_BANKS=8 -G RQ_DEPTH=16 -G WQ_DEPTH=16 -G ROB_KBYTES=8
+top_reset_all_4ch_b8_SEED  := 46
+top_reset_all_4ch_b8_RANDSTATE := evn_top
