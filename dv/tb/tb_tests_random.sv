@@ -466,7 +466,7 @@
   function automatic void add_random_error(job_spec s, table_info t, int unsigned total);
     int unsigned bags;
     bags = s.bag_len.size();
-    case ($urandom_range(5))
+    case ($urandom_range(6))
       0, 1: begin
         if (total > 0) begin
           s.index_override[$urandom_range(total - 1)] = $urandom_range(1) ? 32'hffff_ffff :
@@ -479,6 +479,7 @@
         else s.offset_error_bag.push_back($urandom_range(bags));
       end
       4: if (bags > 0) s.write_error_bag.push_back($urandom_range(bags - 1));
+      5: if (bags > 0) s.decrease_at_bag = $urandom_range(bags - 1);
       default: begin
         case ($urandom_range(3))
           0:       s.out_shift = 2 * $urandom_range(15, 1);
