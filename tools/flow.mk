@@ -28,3 +28,29 @@ tool-check:
 	@for tool in poppy gatesyn; do \
 	  command -v $$tool >/dev/null || { echo "missing tool: $$tool"; exit 1; }; \
 	done
+
+# ============================================================================
+# Synthesis
+# ============================================================================
+# ASAP7 slow corner, RVT. The standard cells come first because the first
+# library sets the time unit (ps); the macros' libraries are in ns.
+SYNTH_LIB_DIR  ?= $(FLOW_HOME)/platforms/asap7/lib/NLDM
+SYNTH_STD_LIBS := asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz \
+                  asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz \
+                  asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz \
+                  asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib \
+                  asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz
+SYNTH_MACROS   := fakeram7_64x256 fakeram7_256x256 fakeram7_256x32 fakeram7_2048x39 \
+                  fakeregfile_128x64 fakeregfile_64x64 fakeregfile_32x46
+SYNTH_LIBS     := $(addprefix $(SYNTH_LIB_DIR)/,$(SYNTH_STD_LIBS) $(addsuffix .lib,$(SYNTH_MACROS)))
+SYNTH_DONT_USE ?= *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
+SYNTH_THREADS  ?= 4
+SYNTH_SCRIPT   := tools/synth.tcl
+
+# $(call synth_cmd,OUT_DIR,SDC,FILELIST,PARAMS): PARAMS as NAME=VALUE words
+synth_cmd = SYNTH_LIBS='$(SYNTH_LIBS)' SYNTH_DONT_USE='$(SYNTH_DONT_USE)' \
+            SYNTH_THREADS=$(SYNTH_THREADS) \
+            gatesyn $(SYNTH_SCRIPT) $(1) $(2) $(3) $(4)
+
+# $(call synth_report_cmd,NAME=FOLDER..,OUTPUT,EXTRA_OPTIONS)
+synth_report_cmd = python3 tools/synth_report.py $(1) --output $(2) $(3)

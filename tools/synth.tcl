@@ -1,0 +1,83 @@
+# ============================================================================
+# synth.tcl : gatesyn synthesis of evn_top for ASAP7, slow corner
+# ============================================================================
+# gatesyn tools/synth.tcl OUT_DIR SDC FILE_LIST [NAME=VALUE ..]
+# Libraries come from SYNTH_LIBS (standard cells first, macros last) and the
+# barred cells from SYNTH_DONT_USE.
+
+# ============================================================================
+# Arguments
+# ============================================================================
+if {[llength $argv] < 3} {
+  error "usage: synth.tcl OUT_DIR SDC FILE_LIST \[NAME=VALUE ..\]"
+}
+set out_dir   [lindex $argv 0]
+set sdc_file  [lindex $argv 1]
+set file_list [lindex $argv 2]
+set params    [lrange $argv 3 end]
+set top       evn_top
+
+# File lists hold one file or one nested -f per line
+proc expand_list {path} {
+  set files {}
+  set handle [open $path r]
+  foreach line [split [read $handle] "\n"] {
+    set line [string trim [regsub {//.*$|#.*$} $line ""]]
+    if {$line eq ""} {
+      continue
+    }
+    if {[string match "-f *" $line]} {
+      set files [concat $files [expand_list [string trim [string range $line 2 end]]]]
+    } else {
+      lappend files $line
+    }
+  }
+  close $handle
+  return $files
+}
+
+# ============================================================================
+# Libraries
+# ============================================================================
+foreach lib $::env(SYNTH_LIBS) {
+  read_liberty $lib
+}
+set_dont_use $::env(SYNTH_DONT_USE)
+set_thread_count $::env(SYNTH_THREADS)
+
+# ============================================================================
+# Design
+# ============================================================================
+set rtl_args [list -top $top]
+foreach param $params {
+  lappend rtl_args -parameter $param
+}
+read_rtl {*}$rtl_args {*}[expand_list $file_list]
+
+set_design_rules -no_loops -same_polarity
+read_sdc $sdc_file
+
+# ============================================================================
+# Build
+# ============================================================================
+synthesize
+
+# ============================================================================
+# Reports
+# ============================================================================
+report_results                          > $out_dir/results.rpt
+report_worst_slack -max -digits 1       > $out_dir/worst_slack.rpt
+report_design_area                      > $out_dir/area.rpt
+report_cell_usage -flat                 > $out_dir/cells.rpt
+report_memories                         > $out_dir/memories.rpt
+report_check_types -max_slew -max_capacitance -max_fanout -violators > $out_dir/limits.rpt
+# Every failing endpoint, or the worst one where none fails
+if {[worst_slack -max] < 0} {
+  report_checks -slack_max 0 -path_count 1000000 -format end -digits 1 > $out_dir/endpoints.rpt
+} else {
+  report_checks -path_count 1 -format end -digits 1 > $out_dir/endpoints.rpt
+}
+report_checks -path_count 1000 -digits 1 > $out_dir/paths.rpt
+report_self_check                       > $out_dir/self_check.rpt
+
+write_netlist $out_dir/$top.v
