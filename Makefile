@@ -1,5 +1,5 @@
 # ============================================================================
-# Makefile : lint, test, elab and model targets
+# Makefile : lint, test, elab, synthesis and model targets
 # ============================================================================
 
 SHELL      := /bin/bash
@@ -70,6 +70,33 @@ elab-%: FORCE
 	$(call elab_cmd,evn_top,$(RTL_F),$(MACRO_SV),$($*_PARAMS)) > $(BUILD)/elab/$*.log 2>&1 \
 	  || { cat $(BUILD)/elab/$*.log; exit 1; }
 	@echo "elab $*: clean"
+
+# ============================================================================
+# Synthesis, outside CI
+# ============================================================================
+SYNTH_SDC     := syn/evn.sdc
+SYNTH_SOURCES := $(wildcard rtl/*/*.sv rtl/*/*.f) $(RTL_F) $(SYNTH_SDC) $(SYNTH_SCRIPT)
+SYNTH_RESULTS := $(addprefix $(BUILD)/synth/,$(addsuffix /results.rpt,$(BUILDS)))
+SYNTH_BUILDS  := $(foreach name,$(BUILDS),$(name)=$(BUILD)/synth/$(name))
+
+.PHONY: synth synth-timing
+synth: $(SYNTH_RESULTS)
+	$(call synth_report_cmd,$(SYNTH_BUILDS),$(BUILD)/synth/summary.txt)
+
+# The same summary, failing when setup slack is negative
+synth-timing: $(SYNTH_RESULTS)
+	$(call synth_report_cmd,$(SYNTH_BUILDS),$(BUILD)/synth/summary.txt,--fail-on-negative-slack)
+
+$(BUILD)/synth/%/results.rpt: $(SYNTH_SOURCES)
+	@mkdir -p $(@D)
+	@start=$$(date +%s); \
+	if $(call synth_cmd,$(@D),$(SYNTH_SDC),$(RTL_F),$(patsubst -G%,%,$($*_PARAMS))) \
+	     > $(@D)/synth.log 2>&1; then \
+	  echo "elapsed_s $$(( $$(date +%s) - start ))" > $(@D)/runtime.rpt; \
+	  echo "synthesis $*: done in $$(( $$(date +%s) - start )) s"; \
+	else \
+	  rm -f $@; echo "synthesis $*: failed (log: $(@D)/synth.log)"; exit 1; \
+	fi
 
 # ============================================================================
 # Model checking, outside CI
