@@ -54,3 +54,16 @@ synth_cmd = SYNTH_LIBS='$(SYNTH_LIBS)' SYNTH_DONT_USE='$(SYNTH_DONT_USE)' \
 
 # $(call synth_report_cmd,NAME=FOLDER..,OUTPUT,EXTRA_OPTIONS)
 synth_report_cmd = python3 tools/synth_report.py $(1) --output $(2) $(3)
+
+# Units kept as modules for the per-unit cell counts
+SYNTH_UNITS    ?= evn_host evn_frontend evn_fetch evn_outwr evn_stats evn_amap evn_load \
+                  evn_channel evn_sched evn_refresh evn_cmdarb evn_rob \
+                  evn_pool evn_pool_in evn_pool_queue evn_pool_prep evn_pool_acc evn_pool_out
+
+# $(call synth_units_cmd,OUT_DIR,SDC,FILELIST,PARAMS)
+synth_units_cmd = SYNTH_LIBS='$(SYNTH_LIBS)' SYNTH_DONT_USE='$(SYNTH_DONT_USE)' \
+                  SYNTH_THREADS=$(SYNTH_THREADS) SYNTH_KEEP='$(SYNTH_UNITS)' \
+                  gatesyn tools/synth_units.tcl $(1) $(2) $(3) $(4)
+
+# $(call synth_units_report_cmd,FOLDER,OUTPUT)
+synth_units_report_cmd = python3 tools/synth_units_report.py $(1) --output $(2)
