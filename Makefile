@@ -98,6 +98,20 @@ $(BUILD)/synth/%/results.rpt: $(SYNTH_SOURCES)
 	  rm -f $@; echo "synthesis $*: failed (log: $(@D)/synth.log)"; exit 1; \
 	fi
 
+# Cells by unit of the one-channel build, for partitioning the layout
+.PHONY: synth-units
+synth-units: $(BUILD)/synth/units_one_channel/unit_cells.rpt
+	$(call synth_units_report_cmd,$(<D),$(BUILD)/synth/units_one_channel/units.txt)
+
+$(BUILD)/synth/units_one_channel/unit_cells.rpt: $(SYNTH_SOURCES) tools/synth_units.tcl
+	@mkdir -p $(@D)
+	@if $(call synth_units_cmd,$(@D),$(SYNTH_SDC),$(RTL_F),$(patsubst -G%,%,$(one_channel_PARAMS))) \
+	     > $(@D)/synth.log 2>&1; then \
+	  echo "synthesis by unit: done"; \
+	else \
+	  rm -f $@; echo "synthesis by unit: failed (log: $(@D)/synth.log)"; exit 1; \
+	fi
+
 # ============================================================================
 # Model checking, outside CI
 # ============================================================================
