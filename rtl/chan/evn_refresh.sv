@@ -58,7 +58,8 @@ module evn_refresh
     KIND_PULL   = 3'd1,
     KIND_FORCED = 3'd2,
     KIND_ROUND  = 3'd3,
-    KIND_SELF   = 3'd4
+    KIND_SELF   = 3'd4,
+    KIND_PREP   = 3'd5
   } ref_kind_e;
 
   // ==========================================================================
@@ -160,6 +161,8 @@ module evn_refresh
   logic [NUM_BANKS-1:0] forced_r;
   logic [NUM_BANKS-1:0] due_r;
   logic [NUM_BANKS-1:0] pull_r;
+  logic [NUM_BANKS-1:0] high_r;
+  logic                 accrue_r;
   logic                 fallback_r;
   logic                 power_ok_r;
   logic                 power_exit_r;
@@ -183,6 +186,8 @@ module evn_refresh
       forced_r     <= '0;
       due_r        <= '0;
       pull_r       <= '0;
+      high_r       <= '0;
+      accrue_r     <= 1'b0;
       fallback_r   <= 1'b0;
       power_ok_r   <= 1'b0;
       power_exit_r <= 1'b0;
@@ -195,6 +200,7 @@ module evn_refresh
         forced_r[b] <= run && (level_t'(owed[b]) >= force_level);
         due_r[b]    <= run && (level_t'(owed[b]) >= level_t'(1));
         pull_r[b]   <= run && (level_t'(owed[b]) > floor_level);
+        high_r[b]   <= run && (level_t'(owed[b]) >= exit_level);
         all_low     = all_low && (level_t'(owed[b]) <= enter_level);
         any_high    = any_high || (level_t'(owed[b]) >= exit_level);
       end
@@ -202,6 +208,46 @@ module evn_refresh
                                        : (forced_count > COUNT_W'(i_cfg.fallback_threshold)));
       power_ok_r   <= run && all_low && (forced_count == '0);
       power_exit_r <= any_high;
+      accrue_r     <= |accrue;
+    end
+  end
+
+  // ==========================================================================
+  // Idle time and self-refresh request
+  // ==========================================================================
+  logic [IDLE_W-1:0] idle_r;
+  logic              self_req;
+  logic              self_req_r;
+  logic              self_reach;
+  logic              self_go_r;
+  logic              work;
+
+  assign work = (|i_rd_pending) || (|i_wr_pending) || i_drain;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      idle_r <= '0;
+    end else if (work || !run) begin
+      idle_r <= '0;
+    end else if (idle_r != '1) begin
+      idle_r <= idle_r + IDLE_W'(1);
+    end
+  end
+
+  // Entry needs every bank at or below the postpone limit less two, which
+  // the pull-in floor rules out when the two limits add up to less than two.
+  // Such a request is not served, so it must not hold refreshes back.
+  assign self_req   = i_cfg.sr_request || ((i_cfg.sr_idle != '0) && (idle_r >= i_cfg.sr_idle));
+  assign self_reach = ({1'b0, i_cfg.postpone_limit} + {1'b0, i_cfg.pullin_limit})
+                      >= (LIMIT_W + 1)'(2);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      self_req_r <= 1'b0;
+      self_go_r  <= 1'b0;
+    end else begin
+      self_req_r <= self_req;
+      self_go_r  <= self_req && self_reach;
     end
   end
 
@@ -209,6 +255,8 @@ module evn_refresh
   // Bank pick, registered
   // ==========================================================================
   // The pick is a tree of owed-count compares. Ties go to the lower bank.
+  // Under a self-refresh request only the banks above the entry level are
+  // candidates.
   logic [NUM_BANKS-1:0]  candidate;
   logic [NUM_BANKS-1:0]  forced_candidate;
   logic                  pick_valid_r;
@@ -226,7 +274,7 @@ module evn_refresh
     due_free  = due_r & ~i_rd_pending & ~(i_drain ? i_wr_pending : '0);
     pull_free = pull_r & ~i_rd_pending & ~i_wr_pending
                 & ((i_cfg.pullin_limit != '0) ? '1 : '0);
-    candidate        = due_free | pull_free;
+    candidate        = self_go_r ? high_r : (due_free | pull_free);
     forced_candidate = forced_r;
   end
 
@@ -263,24 +311,6 @@ module evn_refresh
   end
 
   // ==========================================================================
-  // Idle time
-  // ==========================================================================
-  logic [IDLE_W-1:0] idle_r;
-  logic              work;
-
-  assign work = (|i_rd_pending) || (|i_wr_pending) || i_drain;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      idle_r <= '0;
-    end else if (work || !run) begin
-      idle_r <= '0;
-    end else if (idle_r != '1) begin
-      idle_r <= idle_r + IDLE_W'(1);
-    end
-  end
-
-  // ==========================================================================
   // Sequencer
   // ==========================================================================
   ref_state_e            state_r;
@@ -297,8 +327,6 @@ module evn_refresh
   logic [1:0]            settle_nxt;
   logic [BANK_IDX_W-1:0] round_r;
   logic [BANK_IDX_W-1:0] round_nxt;
-  logic                  self_by_idle_r;
-  logic                  self_by_idle_nxt;
   logic                  start_forced;
   logic                  want_self;
   logic                  want_down;
@@ -314,25 +342,28 @@ module evn_refresh
   assign all_pull   = &pull_r;
   assign any_open   = |open_r;
   assign any_busy   = |i_bank_busy;
-  assign want_self  = power_ok_r && (i_cfg.sr_request
-                      || ((i_cfg.sr_idle != '0) && (idle_r >= i_cfg.sr_idle)));
-  assign want_down  = power_ok_r && (i_cfg.pd_idle != '0) && (idle_r >= i_cfg.pd_idle);
+  assign want_self  = power_ok_r && self_go_r;
+  assign want_down  = power_ok_r && !self_go_r && (i_cfg.pd_idle != '0)
+                      && (idle_r >= i_cfg.pd_idle);
 
   // A sequence that was not forced gives way to new work until its PRE or
-  // PREAB has gone out, and also to any bank that has become forced.
+  // PREAB has gone out, and also to any bank that has become forced. A
+  // refresh ahead of self-refresh gives way only when the request goes away
+  // or another bank becomes forced.
   always_comb begin
     abort = 1'b0;
     if (!closing_r) begin
       unique case (kind_r)
         KIND_DUE:  abort = all_r ? (|i_rd_pending) : i_rd_pending[target_r];
         KIND_PULL: abort = all_r ? work : (i_rd_pending[target_r] || i_wr_pending[target_r]);
+        KIND_PREP: abort = !self_go_r || (any_forced && !all_r && !forced_r[target_r]);
         default:   abort = 1'b0;
       endcase
       if (kind_r inside {KIND_DUE, KIND_PULL} && any_forced) begin
         abort = 1'b1;
       end
     end
-    if (kind_r == KIND_SELF && work) begin
+    if (kind_r == KIND_SELF && (!want_self || (work && !i_cfg.sr_request))) begin
       abort = 1'b1;
     end
   end
@@ -345,7 +376,6 @@ module evn_refresh
     closing_nxt      = closing_r;
     settle_nxt       = settle_r;
     round_nxt        = round_r;
-    self_by_idle_nxt = self_by_idle_r;
     start_forced     = 1'b0;
 
     unique case (state_r)
@@ -364,6 +394,25 @@ module evn_refresh
           all_nxt      = 1'b0;
           target_nxt   = forced_pick_r;
           start_forced = 1'b1;
+        end else if (self_go_r) begin
+          // Self-refresh first: only banks above the entry level are paid.
+          // A forced bank waits here one cycle for its registered pick.
+          if (any_forced) begin
+            state_nxt = REF_IDLE;
+          end else if (mode_all && (|high_r)) begin
+            state_nxt = REF_CLOSE;
+            kind_nxt  = KIND_PREP;
+            all_nxt   = 1'b1;
+          end else if (!mode_all && pick_valid_r && high_r[pick_r]) begin
+            state_nxt  = REF_CLOSE;
+            kind_nxt   = KIND_PREP;
+            all_nxt    = 1'b0;
+            target_nxt = pick_r;
+          end else if (want_self) begin
+            state_nxt = REF_CLOSE;
+            kind_nxt  = KIND_SELF;
+            all_nxt   = 1'b1;
+          end
         end else if (mode_all && any_due && !(|i_rd_pending)) begin
           state_nxt = REF_CLOSE;
           kind_nxt  = KIND_DUE;
@@ -382,11 +431,6 @@ module evn_refresh
           kind_nxt   = due_r[pick_r] ? KIND_DUE : KIND_PULL;
           all_nxt    = 1'b0;
           target_nxt = pick_r;
-        end else if (want_self) begin
-          state_nxt        = REF_CLOSE;
-          kind_nxt         = KIND_SELF;
-          all_nxt          = 1'b1;
-          self_by_idle_nxt = !i_cfg.sr_request;
         end else if (want_down) begin
           state_nxt = REF_PD_ENTR;
         end
@@ -479,7 +523,6 @@ module evn_refresh
       closing_r      <= 1'b0;
       settle_r       <= '0;
       round_r        <= '0;
-      self_by_idle_r <= 1'b0;
     end else begin
       state_r        <= state_nxt;
       kind_r         <= kind_nxt;
@@ -488,7 +531,6 @@ module evn_refresh
       closing_r      <= closing_nxt;
       settle_r       <= settle_nxt;
       round_r        <= round_nxt;
-      self_by_idle_r <= self_by_idle_nxt;
     end
   end
 
@@ -498,8 +540,8 @@ module evn_refresh
   logic pd_exit;
   logic sr_exit;
 
-  assign pd_exit = work || power_exit_r || want_self || !run;
-  assign sr_exit = !i_cfg.sr_request && (work || !self_by_idle_r);
+  assign pd_exit = work || power_exit_r || self_go_r || !run;
+  assign sr_exit = !self_req_r;
 
   always_comb begin
     o_ref_valid = 1'b0;
@@ -524,7 +566,7 @@ module evn_refresh
           o_ref_valid = 1'b0;
         end else if (kind_r == KIND_SELF) begin
           o_ref.cmd   = CMD_SRE;
-          o_ref_valid = !any_open;
+          o_ref_valid = !any_open && power_ok_r && !accrue_r;
         end else if (all_r) begin
           o_ref.cmd   = CMD_REFAB;
           o_ref_valid = i_rdy_refab;
@@ -535,7 +577,7 @@ module evn_refresh
       end
       REF_PD_ENTR: begin
         o_ref.cmd   = CMD_PDE;
-        o_ref_valid = !work && want_down;
+        o_ref_valid = !work && want_down && !accrue_r;
       end
       REF_PD: begin
         o_ref.cmd   = CMD_PDX;
@@ -581,7 +623,8 @@ module evn_refresh
 
   assign o_act_block  = forced_r | seq_mask;
   assign o_bank_force = forced_r
-                        | ((all_r || (kind_r inside {KIND_FORCED, KIND_ROUND})) ? seq_mask : '0);
+                        | ((all_r || (kind_r inside {KIND_FORCED, KIND_ROUND, KIND_PREP}))
+                           ? seq_mask : '0);
 
   // ==========================================================================
   // Events
@@ -675,6 +718,53 @@ module evn_refresh
 
   a_level_ledger: assert property (@(posedge i_clk) disable iff (!i_rst_n)
     level_expected_r |-> owed == {NUM_BANKS{owed[0]}});
+
+  // power states against the ledger as it stands
+  logic over_entry_now;
+  logic high_now;
+  logic forced_now;
+
+  always_comb begin
+    over_entry_now = 1'b0;
+    high_now       = 1'b0;
+    forced_now     = 1'b0;
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      over_entry_now = over_entry_now || (level_t'(owed[b]) > enter_level);
+      high_now       = high_now || (level_t'(owed[b]) >= exit_level);
+      forced_now     = forced_now || (level_t'(owed[b]) >= force_level);
+    end
+  end
+
+  // self-refresh entry with every bank at most the limit less two
+  a_sre_level: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_ref_valid && o_ref.cmd == CMD_SRE |-> !over_entry_now && !forced_now);
+
+  // power-down entry with no work and no bank at the limit less one
+  a_pde_level: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_ref_valid && o_ref.cmd == CMD_PDE |-> !high_now && !work);
+
+  // power-down exit offered within a cycle of a bank owing the limit less one
+  a_pdx_high: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    state_r == REF_PD && run && high_now
+    |-> ##[0:1] (state_r != REF_PD || (o_ref_valid && o_ref.cmd == CMD_PDX)));
+
+  // power-down exit offered on work and on a self-refresh request
+  a_pdx_work: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    state_r == REF_PD && (work || self_go_r) |-> o_ref_valid && o_ref.cmd == CMD_PDX);
+
+  // the ledger is held only in self-refresh
+  a_pd_accrue: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    state_r inside {REF_PD_ENTR, REF_PD} |-> !self_r);
+
+  // no refresh that is not forced starts under a self-refresh request
+  a_self_first: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    state_r == REF_IDLE && state_nxt == REF_CLOSE
+    && kind_nxt inside {KIND_DUE, KIND_PULL, KIND_ROUND} |-> !self_go_r);
+
+  // a refresh ahead of self-refresh pays a bank above the entry level
+  a_prep_high: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_ref_valid && state_r == REF_ISSUE && kind_r == KIND_PREP
+    |-> (all_r ? over_entry_now : (level_t'(owed[target_r]) > enter_level)));
 `endif
 
 endmodule
