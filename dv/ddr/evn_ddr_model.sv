@@ -133,6 +133,11 @@ module evn_ddr_model
     return memory.exists(key) ? memory[key] : '0;
   endfunction
 
+  function automatic void poke(logic [BG_W-1:0] bg, logic [BA_W-1:0] ba, logic [ROW_W-1:0] row,
+                               logic [COL_W-1:0] col, logic [LINE_W-1:0] data);
+    memory[memory_key(flat_bank(bg, ba), row, col)] = data;
+  endfunction
+
   // ==========================================================================
   // Helpers
   // ==========================================================================

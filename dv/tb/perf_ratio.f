@@ -1,0 +1,1 @@
+dv/tb/tb_perf_ratio.sv

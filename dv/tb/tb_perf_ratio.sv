@@ -1,0 +1,105 @@
+// ============================================================================
+// tb_perf_ratio.sv : throughput with refresh against refresh disabled
+// ============================================================================
+
+module tb_perf_ratio;
+
+  localparam int  MAX_CHANNELS = 4;
+  localparam real RATIO_TARGET = 95.0;
+
+  // ==========================================================================
+  // Figures of one measured run
+  // ==========================================================================
+  typedef struct {
+    string           path;
+    bit              passed;
+    int              channels;
+    longint unsigned bursts[MAX_CHANNELS];
+    longint unsigned writes[MAX_CHANNELS];
+    longint unsigned cycles[MAX_CHANNELS];
+    string           setup;
+  } run_t;
+
+  int unsigned errors = 0;
+
+  function automatic void fail(string message);
+    errors++;
+    $error("%s", message);
+  endfunction
+
+  function automatic run_t read_run(string plusarg, bit required);
+    run_t  run;
+    string pattern;
+    int    file;
+    string line;
+    pattern = {plusarg, "=%s"};
+    if (!$value$plusargs(pattern, run.path)) $fatal(1, "no +%s given", plusarg);
+    file = $fopen(run.path, "r");
+    if (file == 0) $fatal(1, "cannot open the log %s", run.path);
+    run.channels = 0;
+    run.passed   = 1'b0;
+    while ($fgets(line, file) > 0) begin
+      int              channel;
+      longint unsigned bursts;
+      longint unsigned writes;
+      longint unsigned cycles;
+      if ($sscanf(line, "perf result: channel %d, %d bursts, %d writes, %d cycles", channel, bursts,
+                  writes, cycles) == 4) begin
+        if (channel < 0 || channel >= MAX_CHANNELS || channel != run.channels) begin
+          $fatal(1, "%s: result line for channel %0d out of order", run.path, channel);
+        end
+        run.bursts[channel] = bursts;
+        run.writes[channel] = writes;
+        run.cycles[channel] = cycles;
+        run.channels++;
+      end else if (line.substr(0, 10) == "perf setup:") begin
+        run.setup = line.substr(12, line.len() - 2);
+      end else if (line == "TEST PASSED\n") begin
+        run.passed = 1'b1;
+      end
+    end
+    $fclose(file);
+    if (run.channels == 0) $fatal(1, "%s holds no result lines", run.path);
+    $display("%s: %s", run.path, run.setup);
+    if (!run.passed && required) fail($sformatf("%s did not pass, so its figures are not compared", run.path));
+    if (!run.passed && !required) $display("note: %s did not pass, its figures are printed only", run.path);
+    return run;
+  endfunction
+
+  // Per-channel throughput of a run over that of the run without refresh
+  function automatic void compare(run_t run, run_t base, bit gated, string label);
+    if (run.channels != base.channels) begin
+      fail($sformatf("%s: %0d channels against %0d without refresh", label, run.channels, base.channels));
+      return;
+    end
+    for (int c = 0; c < run.channels; c++) begin
+      real ratio;
+      ratio = 100.0 * (real'(run.bursts[c]) / real'(run.cycles[c])) /
+              (real'(base.bursts[c]) / real'(base.cycles[c]));
+      $display("channel %0d %s throughput ratio: %0.2f%% (%s)", c, label, ratio,
+               gated ? $sformatf("target %0.0f%%", RATIO_TARGET) : "for information, not gated");
+      if (gated && ratio < RATIO_TARGET) begin
+        fail($sformatf("channel %0d %s throughput ratio %0.2f%% is below the target of %0.0f%%", c,
+                       label, ratio, RATIO_TARGET));
+      end
+    end
+  endfunction
+
+  initial begin
+    run_t base;
+    run_t per_bank;
+    run_t all_bank;
+    run_t round_robin;
+    base        = read_run("RATIO_OFF", 1'b1);
+    per_bank    = read_run("RATIO_PER_BANK", 1'b1);
+    all_bank    = read_run("RATIO_ALL_BANK", 1'b0);
+    round_robin = read_run("RATIO_ROUND_ROBIN", 1'b0);
+    compare(per_bank, base, 1'b1, "per-bank");
+    compare(all_bank, base, 1'b0, "all-bank");
+    compare(round_robin, base, 1'b0, "round-robin per-bank");
+    if (errors == 0) $display("TEST PASSED");
+    else $fatal(1, "%0d errors", errors);
+    $finish;
+  end
+
+endmodule

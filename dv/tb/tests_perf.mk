@@ -1,0 +1,53 @@
+# ============================================================================
+# tests_perf.mk : utilization, refresh cost and timing sweep
+# ============================================================================
+
+# $(call perf_test,NAME,SEED,ARGS): one measured run on the shipped build
+define perf_test
+TESTS += $(1)
+$(1)_FILES     := dv/tb/top.f
+$(1)_TOP       := tb_top
+$(1)_C         := dv/model/evn_model.c
+$(1)_ARGS      := +TEST=perf $(3) -G NUM_CHANNELS=4
+$(1)_SEED      := $(2)
+$(1)_RANDSTATE := evn_top
+endef
+
+# $(call perf_ratio,NAME,TRAFFIC): per-bank, all-bank and round-robin runs
+# of one traffic against the same traffic without refresh
+define perf_ratio
+TESTS += $(1)
+$(1)_FILES := dv/tb/perf_ratio.f
+$(1)_TOP   := tb_perf_ratio
+$(1)_SEED  := 1
+$(1)_ARGS  := +RATIO_OFF=$(BUILD)/test/$(2)_no_refresh.log \
+              +RATIO_PER_BANK=$(BUILD)/test/$(2)_per_bank.log \
+              +RATIO_ALL_BANK=$(BUILD)/test/$(2)_all_bank.log \
+              +RATIO_ROUND_ROBIN=$(BUILD)/test/$(2)_round_robin.log
+$(BUILD)/test/$(1).status: $(addprefix $(BUILD)/test/$(2)_,$(addsuffix .status,no_refresh per_bank all_bank round_robin))
+endef
+
+# ============================================================================
+# Gated: 200,000 measured cycles each
+# ============================================================================
+# perf_reads_per_bank carries the utilization target.
+$(eval $(call perf_test,perf_reads_per_bank,51,+PERF_REFRESH=per_bank +PERF_GATE))
+$(eval $(call perf_test,perf_reads_no_refresh,51,+PERF_REFRESH=off))
+$(eval $(call perf_test,perf_reads_all_bank,51,+PERF_REFRESH=all_bank))
+$(eval $(call perf_test,perf_reads_round_robin,51,+PERF_REFRESH=round_robin))
+$(eval $(call perf_test,perf_updates_per_bank,52,+PERF_REFRESH=per_bank +PERF_UPDATES=30))
+$(eval $(call perf_test,perf_updates_no_refresh,52,+PERF_REFRESH=off +PERF_UPDATES=30))
+$(eval $(call perf_test,perf_updates_all_bank,52,+PERF_REFRESH=all_bank +PERF_UPDATES=30))
+$(eval $(call perf_test,perf_updates_round_robin,52,+PERF_REFRESH=round_robin +PERF_UPDATES=30))
+$(eval $(call perf_ratio,perf_ratio_reads,perf_reads))
+$(eval $(call perf_ratio,perf_ratio_updates,perf_updates))
+
+# ============================================================================
+# Timing sweep: 40,000 measured cycles each, printed only
+# ============================================================================
+$(eval $(call perf_test,perf_sweep_faw5_rrd1,53,+PERF_SWEEP +PERF_FAW=5 +PERF_RRD=1))
+$(eval $(call perf_test,perf_sweep_faw10_rrd2,53,+PERF_SWEEP +PERF_FAW=10 +PERF_RRD=2))
+$(eval $(call perf_test,perf_sweep_faw30_rrd6,53,+PERF_SWEEP +PERF_FAW=30 +PERF_RRD=6))
+$(eval $(call perf_test,perf_sweep_refi78,53,+PERF_SWEEP +PERF_REFI=6240))
+$(eval $(call perf_test,perf_sweep_rfcpb70,53,+PERF_SWEEP +PERF_RFCPB=70))
+$(eval $(call perf_test,perf_sweep_faw30_rrd6_rfcpb70,53,+PERF_SWEEP +PERF_FAW=30 +PERF_RRD=6 +PERF_RFCPB=70))
