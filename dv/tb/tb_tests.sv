@@ -696,15 +696,32 @@
   endfunction
 
   // Posts whole-record updates to rows that no job reads, paced so that they
-  // make up the given share of the bursts on the data bus.
+  // make up the given share of the bursts on the data bus. The window takes
+  // writes only as fast as the channels drain them, and reads past the age
+  // cap keep the bus while the read queue is full, so the host's index reads
+  // are held while the issued writes lag their share by UPDATE_LAG bursts a
+  // channel. Without the hold the share settles near 27%.
+  localparam int unsigned UPDATE_LAG = 64;
+
   task automatic row_updates(table_info t, int unsigned rows[$], int unsigned percent);
     longint unsigned reads_start;
+    longint unsigned writes_start;
+    int unsigned     ar_ready_saved;
     byte unsigned    bytes[];
-    update_bursts = 0;
-    reads_start   = sum_of(ddr_reads);
+    update_bursts  = 0;
+    reads_start    = sum_of(ddr_reads);
+    writes_start   = sum_of(ddr_writes);
+    ar_ready_saved = u_host.ar_ready_pct;
     while (updates_run) begin
       longint unsigned reads;
-      reads = sum_of(ddr_reads) - reads_start;
+      longint unsigned writes;
+      reads  = sum_of(ddr_reads) - reads_start;
+      writes = sum_of(ddr_writes) - writes_start;
+      if ((writes + UPDATE_LAG * NUM_CHANNELS) * (100 - percent) < reads * percent) begin
+        u_host.ar_ready_pct = 0;
+      end else begin
+        u_host.ar_ready_pct = ar_ready_saved;
+      end
       if (update_bursts * (100 - percent) < reads * percent &&
           u_win.writes_posted - u_win.writes_done < 24) begin
         longint unsigned addr[$];
@@ -726,6 +743,7 @@
         wait_cycles(4);
       end
     end
+    u_host.ar_ready_pct = ar_ready_saved;
   endtask
 
   // ==========================================================================

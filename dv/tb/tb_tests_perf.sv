@@ -75,6 +75,11 @@
     end
   end
 
+  // Window write stalls, for the update share
+  longint unsigned window_stall_cycles;
+
+  always @(posedge clk) if ((s_awvalid && !s_awready) || (s_wvalid && !s_wready)) window_stall_cycles++;
+
   function automatic void backdoor_write(longint unsigned addr, logic [LINE_W-1:0] data);
     backdoor_line_t  line;
     longint unsigned burst;
@@ -190,6 +195,7 @@
     longint unsigned total_bursts;
     longint unsigned total_writes;
     longint unsigned posted_start;
+    longint unsigned stall_start;
     real             share;
     real             lowest;
 
@@ -216,6 +222,7 @@
 
     start_phase(ref_value);
     if (!ref_value[REF_ENABLE_BIT]) device_timing(T_REFI, LAG_OFF_TCK);
+    if ($value$plusargs("PERF_AGE=%d", value)) reg_write(REG_SCHED_AGE, value);
     $display("perf setup: %s, tFAW %0d, tRRD %0d, tREFI %0d, tRFCab %0d, tRFCpb %0d tCK, warm-up %0d, window %0d cycles",
              label, timing_now[T_FAW], timing_now[T_RRD], timing_now[T_REFI], timing_now[T_RFCAB],
              timing_now[T_RFCPB], warmup, window);
@@ -254,6 +261,7 @@
     for (int c = 0; c < NUM_CHANNELS; c++) bracket_counter(c, engine_start[c], phy_mark[c]);
     cycle_start  = cycle;
     posted_start = update_bursts;
+    stall_start  = window_stall_cycles;
     foreach (bursts_start[c]) begin
       bursts_start[c] = phy_settled[c];
       writes_start[c] = phy_settled_writes[c];
@@ -300,7 +308,10 @@
     share = 100.0 * real'(total_writes) / real'(total_bursts);
     $display("%s: lowest channel %0.2f%%, %0.4f bursts per cycle over %0d channels, %0.2f%% writes, fewest jobs ahead %0d",
              label, lowest, real'(total_bursts) / real'(cycles), NUM_CHANNELS, share, fewest_ahead);
-    if (percent > 0) $display("%0d update bursts posted in the window", update_bursts - posted_start);
+    if (percent > 0) begin
+      $display("%0d update bursts posted in the window, window stalled %0d cycles",
+               update_bursts - posted_start, window_stall_cycles - stall_start);
+    end
     if (percent > 0 && (share < real'(percent) - PERF_SHARE_SLACK || share > real'(percent) + PERF_SHARE_SLACK)) begin
       fail($sformatf("row updates are %0.2f%% of the bursts, not %0d%% within %0.0f point", share,
                      percent, PERF_SHARE_SLACK));
