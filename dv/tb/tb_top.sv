@@ -478,6 +478,7 @@ module tb_top
   `include "tb_env.sv"
   `include "tb_tests.sv"
   `include "tb_tests_random.sv"
+  `include "tb_tests_perf.sv"
 
   // ==========================================================================
   // Cycle count and watchdog
@@ -525,6 +526,7 @@ module tb_top
       "refresh_rate":     test_refresh_rate();
       "reset_all":        test_reset_all();
       "random":           test_random();
+      "perf":             test_perf();
       default:            $fatal(1, "unknown test %s", test_name);
     endcase
     finish_test();
