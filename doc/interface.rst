@@ -350,7 +350,9 @@ than the age cap for another row, completes only the piece in progress. Every ot
 column command to that bank is held until it has been precharged. Where
 several aged requests wait for different rows of one bank, the oldest is
 served first. A request older than the age cap is offered whatever the drain
-state. A read piece is issued with auto-precharge on its last burst unless
+state, and an aged read is served ahead of the writes of a drain. With the
+read queue full and a short age cap, a watermark drain can therefore issue
+only a few writes at a time. A read piece is issued with auto-precharge on its last burst unless
 another queued read or write hits the same row. A piece in progress is never
 held by a drain.
 
