@@ -21,10 +21,13 @@ module evn_ram_1r1w #(
   // ==========================================================================
   // Macro choice
   // ==========================================================================
-  // 0: fakeregfile_128x64, 1: fakeregfile_64x64, 2: fakeregfile_32x46
-  localparam int MACRO = (DEPTH >= 128) ? 0 : (DEPTH > 32) ? 1 : 2;
-  localparam int MACRO_WORDS = (MACRO == 0) ? 128 : (MACRO == 1) ? 64 : 32;
-  localparam int MACRO_BITS = (MACRO == 2) ? 46 : 64;
+  // 0: fakeregfile_64x64, 1: fakeregfile_32x46
+  // Deep arrays are tiled from 64x64 macros rather than fakeregfile_128x64,
+  // because half of that macro's signal pins sit closer to its own M4 power
+  // shapes than the corner spacing allows and the router cannot clear them.
+  localparam int MACRO = (DEPTH > 32) ? 0 : 1;
+  localparam int MACRO_WORDS = (MACRO == 0) ? 64 : 32;
+  localparam int MACRO_BITS = (MACRO == 0) ? 64 : 46;
   localparam int MACRO_ADDR_W = $clog2(MACRO_WORDS);
   localparam int DEPTH_TILES = (DEPTH + MACRO_WORDS - 1) / MACRO_WORDS;
   localparam int WIDTH_TILES = (WIDTH + MACRO_BITS - 1) / MACRO_BITS;
@@ -87,19 +90,7 @@ module evn_ram_1r1w #(
       assign tile_wen[d] = i_wen && (wsel == SEL_W'(d));
       assign tile_ren[d] = i_ren && (rsel == SEL_W'(d));
       for (genvar w = 0; w < WIDTH_TILES; w++) begin : g_width
-        if (MACRO == 0) begin : g_128x64
-          fakeregfile_128x64 u_ram (
-              .wclk     (i_clk),
-              .wen_in   (tile_wen[d]),
-              .waddr_in (tile_waddr),
-              .wdata_in (wdata_pad[w*MACRO_BITS+:MACRO_BITS]),
-              .wmask_in ({MACRO_BITS{1'b1}}),
-              .rclk     (i_clk),
-              .ren_in   (tile_ren[d]),
-              .raddr_in (tile_raddr),
-              .rdata_out(tile_rdata[d][w*MACRO_BITS+:MACRO_BITS])
-          );
-        end else if (MACRO == 1) begin : g_64x64
+        if (MACRO == 0) begin : g_64x64
           fakeregfile_64x64 u_ram (
               .wclk     (i_clk),
               .wen_in   (tile_wen[d]),
