@@ -67,3 +67,27 @@ synth_units_cmd = SYNTH_LIBS='$(SYNTH_LIBS)' SYNTH_DONT_USE='$(SYNTH_DONT_USE)' 
 
 # $(call synth_units_report_cmd,FOLDER,OUTPUT)
 synth_units_report_cmd = python3 tools/synth_units_report.py $(1) --output $(2)
+
+# ============================================================================
+# Layout
+# ============================================================================
+# Each block is synthesized alone, then laid out by the stock flow with the
+# router in place of openroad. Given SYNTH_NETLIST_FILES, the flow's
+# synthesis step only copies the block's netlist and the SDC.
+PNR_EXE   ?= $(shell command -v laypnr)
+PNR_CORES ?= 3
+
+# $(call block_synth_cmd,OUT_DIR,SDC,FILELIST,TOP,PARAMS)
+block_synth_cmd = SYNTH_LIBS='$(SYNTH_LIBS)' SYNTH_DONT_USE='$(SYNTH_DONT_USE)' \
+                  SYNTH_THREADS=$(PNR_CORES) \
+                  gatesyn tools/block_synth.tcl $(1) $(2) $(3) $(4) $(5)
+
+# $(call pnr_flow_cmd,WORK_HOME,CONFIG,TOP,NETLIST,UTILIZATION)
+pnr_flow_cmd = $(MAKE) -f $(FLOW_HOME)/Makefile \
+                 DESIGN_CONFIG=$(abspath $(2)) WORK_HOME=$(abspath $(1)) \
+                 DESIGN_NAME=$(3) BLOCK_NETLIST=$(abspath $(4)) \
+                 BLOCK_UTILIZATION=$(5) \
+                 OPENROAD_EXE=$(PNR_EXE) NUM_CORES=$(PNR_CORES) finish
+
+# $(call pnr_report_cmd,NAME=FOLDER..,OUTPUT)
+pnr_report_cmd = python3 tools/pnr_report.py $(1) --output $(2)

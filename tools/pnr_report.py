@@ -1,0 +1,312 @@
+#!/usr/bin/env python3
+# ============================================================================
+# pnr_report.py : summary of laypnr layout reports by block
+# ============================================================================
+"""Read the layout reports of one or more blocks and print one line each.
+
+A block passes when every net is routed, the router reports no DRC
+violation and no setup or hold slack is negative at either corner. A
+missing report or section, or a line that does not parse, fails the block.
+The script exits with status 1 when any block fails.
+"""
+
+import argparse
+import glob
+import json
+import os
+import re
+import sys
+
+CORNERS = ("WC", "BC")
+CHECKS = ("setup", "hold")
+PATH_COUNT = 3
+
+# ============================================================================
+# Report formats
+# ============================================================================
+RE_SECTION = re.compile(r"^section (.+)$")
+RE_GROUP = re.compile(r"^(max_delay/setup|min_delay/hold) group (\S+)$")
+RE_END_HEADER = re.compile(r"^ +Required +Actual$|^Endpoint +Delay +Delay +Slack$")
+RE_RULE = re.compile(r"^-+$")
+RE_END_ROW = re.compile(r"^(\S+) \(([^)]+)\) +(-?[0-9.]+) +(-?[0-9.]+) +(-?[0-9.]+) "
+                        r"\((VIOLATED|MET)\)$")
+RE_NO_PATHS = re.compile(r"^No paths found\.$")
+RE_START = re.compile(r"^Startpoint: (\S+) \((.+)\)$")
+RE_END = re.compile(r"^Endpoint: (\S+) \((.+)\)$")
+RE_PATH_INFO = re.compile(r"^(Path Group|Path Type|Corner|Scene): \S+$")
+RE_PATH_HEADER = re.compile(r"^ +Delay +Time +Description$")
+RE_PATH_ROW = re.compile(r"^ *(-?[0-9.]+)? +(-?[0-9.]+) [v^ ] \S.*$")
+RE_PATH_SLACK = re.compile(r"^ +(-?[0-9.]+) +slack \((VIOLATED|MET)\)$")
+RE_UNROUTED_NET = re.compile(r"^unrouted net (\S+)$")
+RE_ROUTING = re.compile(r"^(signal_nets|unrouted_nets|design_is_routed) ([0-9]+)$")
+RE_ELAPSED = re.compile(r"^elapsed_s ([0-9]+)$")
+RE_RESULT = re.compile(r"^(cells|registers|area) ([0-9.]+)$")
+RE_DRC_VIOLATION = re.compile(r"^violation type: (.+)$")
+RE_DRC_DETAIL = re.compile(r"^\s+(srcs|bbox|comment|layer|congestion information)\b.*$"
+                           r"|^\s*\S.*$")
+
+
+class ReportError(Exception):
+    pass
+
+
+def read_lines(path):
+    if not os.path.isfile(path):
+        raise ReportError(f"missing report {path}")
+    with open(path, encoding="utf-8") as handle:
+        return handle.read().splitlines()
+
+
+def is_tool_banner(line):
+    return line.startswith("generated-by: ") or line.startswith("wrote ")
+
+
+# ============================================================================
+# Corner checks
+# ============================================================================
+def parse_end_section(name, lines):
+    """Endpoint rows of a -format end report: list of (endpoint, slack)."""
+    rows = []
+    for line in lines:
+        if (not line.strip() or RE_GROUP.match(line) or RE_END_HEADER.match(line)
+                or RE_RULE.match(line) or RE_NO_PATHS.match(line)
+                or is_tool_banner(line)):
+            continue
+        match = RE_END_ROW.match(line)
+        if not match:
+            raise ReportError(f"section {name}: unparsed line: {line!r}")
+        rows.append((match.group(1), float(match.group(5))))
+    return rows
+
+
+def parse_path_section(name, lines):
+    """Full paths: list of (startpoint, endpoint, slack)."""
+    paths = []
+    start = end = None
+    for line in lines:
+        if (not line.strip() or RE_RULE.match(line) or RE_PATH_INFO.match(line)
+                or RE_PATH_HEADER.match(line) or RE_NO_PATHS.match(line)
+                or is_tool_banner(line)):
+            continue
+        match = RE_START.match(line)
+        if match:
+            start = match.group(1)
+            continue
+        match = RE_END.match(line)
+        if match:
+            end = match.group(1)
+            continue
+        match = RE_PATH_SLACK.match(line)
+        if match:
+            if start is None or end is None:
+                raise ReportError(f"section {name}: slack without start or end point")
+            paths.append((start, end, float(match.group(1))))
+            start = end = None
+            continue
+        if RE_PATH_ROW.match(line):
+            continue
+        raise ReportError(f"section {name}: unparsed line: {line!r}")
+    return paths
+
+
+def read_corner_checks(path):
+    sections = {}
+    current = None
+    for line in read_lines(path):
+        match = RE_SECTION.match(line)
+        if match:
+            current = match.group(1)
+            if current in sections:
+                raise ReportError(f"{path}: section {current} twice")
+            sections[current] = []
+            continue
+        if current is None:
+            if line.strip() and not is_tool_banner(line):
+                raise ReportError(f"{path}: unparsed line before any section: {line!r}")
+            continue
+        sections[current].append(line)
+
+    if "end" not in sections:
+        raise ReportError(f"{path}: no end section, the report was cut short")
+
+    timing = {}
+    for corner in CORNERS:
+        for check in CHECKS:
+            names = [f"{check} {corner} {part}" for part in ("worst", "failing", "paths")]
+            for name in names:
+                if name not in sections:
+                    raise ReportError(f"{path}: missing section {name}")
+            worst = parse_end_section(names[0], sections[names[0]])
+            failing = parse_end_section(names[1], sections[names[1]])
+            paths = parse_path_section(names[2], sections[names[2]])
+            if not worst:
+                raise ReportError(f"{path}: section {names[0]} has no endpoint")
+            wns = min(slack for _, slack in worst)
+            tns = sum(slack for _, slack in failing)
+            if wns < 0 and not failing:
+                raise ReportError(f"{path}: {check} {corner} worst slack is negative "
+                                  f"but no endpoint is listed as failing")
+            timing[(check, corner)] = {
+                "wns": wns,
+                "tns": tns,
+                "failing": len(failing),
+                "paths": [p for p in paths if p[2] < 0][:PATH_COUNT],
+            }
+
+    routing = {}
+    unrouted_names = []
+    if "routing" not in sections:
+        raise ReportError(f"{path}: missing section routing")
+    for line in sections["routing"]:
+        match = RE_ROUTING.match(line)
+        if match:
+            routing[match.group(1)] = int(match.group(2))
+            continue
+        match = RE_UNROUTED_NET.match(line)
+        if match:
+            unrouted_names.append(match.group(1))
+            continue
+        if line.strip() and not is_tool_banner(line):
+            raise ReportError(f"section routing: unparsed line: {line!r}")
+    for key in ("signal_nets", "unrouted_nets", "design_is_routed"):
+        if key not in routing:
+            raise ReportError(f"{path}: section routing has no {key}")
+    return timing, routing
+
+
+# ============================================================================
+# Router DRC report
+# ============================================================================
+def count_drc(path):
+    count = 0
+    for line in read_lines(path):
+        if RE_DRC_VIOLATION.match(line):
+            count += 1
+        elif line.strip() and not RE_DRC_DETAIL.match(line):
+            raise ReportError(f"{path}: unparsed line: {line!r}")
+    return count
+
+
+# ============================================================================
+# Block summary
+# ============================================================================
+def read_key_values(path, pattern):
+    values = {}
+    for line in read_lines(path):
+        if not line.strip() or line.startswith("#"):
+            continue
+        match = pattern.match(line)
+        if match:
+            values[match.group(1)] = match.group(2)
+    return values
+
+
+def block_folders(folder):
+    reports = glob.glob(os.path.join(folder, "flow", "reports", "asap7", "*", "base"))
+    if len(reports) != 1:
+        raise ReportError(f"{folder}: expected one layout, found {len(reports)}")
+    top = os.path.basename(os.path.dirname(reports[0]))
+    logs = os.path.join(folder, "flow", "logs", "asap7", top, "base")
+    return top, reports[0], logs
+
+
+def summarize(name, folder):
+    failures = []
+    top, reports, logs = block_folders(folder)
+
+    synth = read_key_values(os.path.join(folder, "synth", "results.rpt"), RE_RESULT)
+    for key in ("cells", "area"):
+        if key not in synth:
+            raise ReportError(f"{folder}/synth/results.rpt: no {key} line")
+    flow_rpt = os.path.join(folder, "flow.rpt")
+    runtime = None
+    for line in read_lines(flow_rpt):
+        match = RE_ELAPSED.match(line)
+        if match:
+            runtime = int(match.group(1))
+        elif line.strip():
+            raise ReportError(f"{flow_rpt}: unparsed line: {line!r}")
+    if runtime is None:
+        raise ReportError(f"{flow_rpt}: no elapsed_s line")
+
+    metrics_path = os.path.join(logs, "6_report.json")
+    if not os.path.isfile(metrics_path):
+        raise ReportError(f"missing report {metrics_path}")
+    with open(metrics_path, encoding="utf-8") as handle:
+        metrics = json.load(handle)
+    for key in ("finish__design__instance__count__stdcell",
+                "finish__design__instance__area",
+                "finish__design__instance__count__macros"):
+        if key not in metrics:
+            raise ReportError(f"{metrics_path}: no {key}")
+
+    timing, routing = read_corner_checks(os.path.join(reports, "6_corner_checks.rpt"))
+    drc = count_drc(os.path.join(reports, "5_route_drc.rpt"))
+
+    for (check, corner), values in timing.items():
+        if values["wns"] < 0:
+            failures.append(f"{check} {corner}")
+    if drc:
+        failures.append("drc")
+    if routing["unrouted_nets"] or routing["design_is_routed"] != 1:
+        failures.append("unrouted")
+
+    fields = [
+        name,
+        top,
+        f"cells {metrics['finish__design__instance__count__stdcell']}",
+        f"macros {metrics['finish__design__instance__count__macros']}",
+        f"area {metrics['finish__design__instance__area']:.0f}um2",
+        f"synth_cells {synth['cells']}",
+    ]
+    for corner in CORNERS:
+        setup = timing[("setup", corner)]
+        hold = timing[("hold", corner)]
+        fields.append(f"{corner} setup {setup['wns']:.1f}/{setup['tns']:.1f}"
+                      f" hold {hold['wns']:.1f}/{hold['tns']:.1f}")
+    fields += [f"drc {drc}", f"unrouted {routing['unrouted_nets']}",
+               f"runtime {runtime}s"]
+    verdict = "PASS" if not failures else "FAIL " + ",".join(failures)
+    line = "  ".join(fields) + "  " + verdict
+
+    details = []
+    for (check, corner), values in timing.items():
+        for start, end, slack in values["paths"]:
+            details.append(f"    {name} {check} {corner} slack {slack:.1f} "
+                           f"from {start} to {end}")
+    return line, details, not failures
+
+
+# ============================================================================
+# Main
+# ============================================================================
+def main():
+    parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
+    parser.add_argument("blocks", nargs="+", help="NAME=FOLDER for each block")
+    parser.add_argument("--output", required=True, help="summary file to write")
+    args = parser.parse_args()
+
+    lines = []
+    passed = True
+    for block in args.blocks:
+        if "=" not in block:
+            parser.error(f"expected NAME=FOLDER, got {block}")
+        name, folder = block.split("=", 1)
+        try:
+            line, details, ok = summarize(name, folder)
+        except (ReportError, OSError, ValueError, KeyError) as error:
+            line, details, ok = f"{name}  FAIL report: {error}", [], False
+        lines.append(line)
+        lines += details
+        passed = passed and ok
+
+    text = "\n".join(lines) + "\n"
+    os.makedirs(os.path.dirname(os.path.abspath(args.output)), exist_ok=True)
+    with open(args.output, "w", encoding="utf-8") as handle:
+        handle.write(text)
+    sys.stdout.write(text)
+    return 0 if passed else 1
+
+
+if __name__ == "__main__":
+    sys.exit(main())
