@@ -1,5 +1,5 @@
 # ============================================================================
-# Makefile : lint, test, elab, synthesis and model targets
+# Makefile : lint, test, elab, synthesis, layout and model targets
 # ============================================================================
 
 SHELL      := /bin/bash
@@ -110,6 +110,72 @@ $(BUILD)/synth/units_one_channel/unit_cells.rpt: $(SYNTH_SOURCES) tools/synth_un
 	  echo "synthesis by unit: done"; \
 	else \
 	  rm -f $@; echo "synthesis by unit: failed (log: $(@D)/synth.log)"; exit 1; \
+	fi
+
+# ============================================================================
+# Layout, outside CI
+# ============================================================================
+# The one-channel build exceeds 40,000 cells, so the layout runs unit by
+# unit. Each block is a unit of the one-channel build. The channel's units
+# take the tested sizes (8 banks, queues of 16), because the channel at the
+# shipped sizes exceeds 40,000 cells.
+PNR_CONFIG := syn/pnr/config.mk
+PNR_HOOKS  := syn/pnr/corner_report.tcl
+PNR_BLOCKS ?= rob amap load sched cmdarb refresh latency frontend fetch outwr stats
+
+rob_PNR_TOP        := evn_rob
+rob_PNR_PARAMS     := NUM_CHANNELS=1 ROB_LINES=512
+rob_PNR_UTIL       := 40
+amap_PNR_TOP       := evn_amap
+amap_PNR_PARAMS    := NUM_CHANNELS=1 NUM_BANKS=16 RQ_DEPTH=64 ROB_LINES=512
+load_PNR_TOP       := evn_load
+load_PNR_PARAMS    := NUM_CHANNELS=1 NUM_BANKS=16 WQ_DEPTH=64
+sched_PNR_TOP      := evn_sched
+sched_PNR_PARAMS   := NUM_BANKS=8 RQ_DEPTH=16 WQ_DEPTH=16
+cmdarb_PNR_TOP     := evn_cmdarb
+cmdarb_PNR_PARAMS  := NUM_BANKS=8
+refresh_PNR_TOP    := evn_refresh
+refresh_PNR_PARAMS := NUM_BANKS=8
+latency_PNR_TOP    := evn_latency
+latency_PNR_PARAMS := PART_LINES=512
+latency_PNR_UTIL   := 40
+frontend_PNR_TOP   := evn_frontend
+frontend_PNR_PARAMS := NUM_CHANNELS=1 NUM_BANKS=16 RQ_DEPTH=64 ROB_KBYTES=32 DIM_LIMIT=512
+fetch_PNR_TOP      := evn_fetch
+outwr_PNR_TOP      := evn_outwr
+stats_PNR_TOP      := evn_stats
+stats_PNR_PARAMS   := NUM_CHANNELS=1 NUM_BANKS=16
+
+PNR_RESULTS := $(foreach block,$(PNR_BLOCKS),$(BUILD)/pnr/$(block)/flow.rpt)
+PNR_LIST    := $(foreach block,$(PNR_BLOCKS),$(block)=$(BUILD)/pnr/$(block))
+
+.PHONY: pnr
+pnr: $(PNR_RESULTS)
+	$(call pnr_report_cmd,$(PNR_LIST),$(BUILD)/pnr/summary.txt)
+
+$(BUILD)/pnr/%/synth/netlist.v: $(SYNTH_SOURCES) tools/block_synth.tcl
+	@mkdir -p $(@D)
+	@start=$$(date +%s); \
+	if $(call block_synth_cmd,$(@D),$(SYNTH_SDC),$(RTL_F),$($*_PNR_TOP),$($*_PNR_PARAMS)) \
+	     > $(@D)/synth.log 2>&1; then \
+	  mv $(@D)/$($*_PNR_TOP).v $@; \
+	  echo "elapsed_s $$(( $$(date +%s) - start ))" > $(@D)/runtime.rpt; \
+	  echo "synthesis $*: done in $$(( $$(date +%s) - start )) s"; \
+	else \
+	  echo "synthesis $*: failed (log: $(@D)/synth.log)"; exit 1; \
+	fi
+
+# A failed layout leaves its reports missing, so the summary fails on it
+# and the next call runs it again
+$(BUILD)/pnr/%/flow.rpt: $(BUILD)/pnr/%/synth/netlist.v $(PNR_CONFIG) $(PNR_HOOKS) $(SYNTH_SDC)
+	@rm -rf $(@D)/flow; mkdir -p $(@D)/flow
+	@start=$$(date +%s); \
+	if ( $(call pnr_flow_cmd,$(@D)/flow,$(PNR_CONFIG),$($*_PNR_TOP),$<,$($*_PNR_UTIL)) ) \
+	     > $(@D)/flow.log 2>&1; then \
+	  echo "elapsed_s $$(( $$(date +%s) - start ))" > $@; \
+	  echo "layout $*: done in $$(( $$(date +%s) - start )) s"; \
+	else \
+	  rm -f $@; echo "layout $*: failed (log: $(@D)/flow.log)"; \
 	fi
 
 # ============================================================================

@@ -1,0 +1,69 @@
+# ============================================================================
+# corner_report.tcl : routed timing by corner and routing completeness
+# ============================================================================
+# Runs after the final report, with the extracted parasitics loaded. Every
+# section opens with a line "section NAME" so that a missing one is seen.
+
+set report_file $::env(REPORTS_DIR)/6_corner_checks.rpt
+set handle [open $report_file w]
+close $handle
+
+proc corner_section {name} {
+  set handle [open $::report_file a]
+  puts $handle "section $name"
+  close $handle
+}
+
+proc corner_line {text} {
+  set handle [open $::report_file a]
+  puts $handle $text
+  close $handle
+}
+
+# ============================================================================
+# Timing by corner
+# ============================================================================
+# Worst endpoint of each check, then every endpoint with negative slack,
+# whose slacks add up to the total negative slack of that corner
+foreach corner $::env(CORNERS) {
+  foreach {check delay} {setup max hold min} {
+    corner_section "$check $corner worst"
+    report_checks -path_delay $delay -scenes $corner -format end \
+      -group_path_count 1 -digits 2 >> $report_file
+    corner_section "$check $corner failing"
+    report_checks -path_delay $delay -scenes $corner -format end \
+      -slack_max -0.0001 -group_path_count 1000000 -endpoint_path_count 1 \
+      -digits 2 >> $report_file
+    corner_section "$check $corner paths"
+    report_checks -path_delay $delay -scenes $corner -format full \
+      -group_path_count 3 -digits 2 >> $report_file
+  }
+}
+
+# ============================================================================
+# Routing completeness
+# ============================================================================
+# A signal net with two or more pins and no wire is unrouted
+set unrouted 0
+set signal_nets 0
+foreach net [[ord::get_db_block] getNets] {
+  if {[$net isSpecial] || [$net getSigType] in {POWER GROUND}} {
+    continue
+  }
+  set pins [expr {[llength [$net getITerms]] + [llength [$net getBTerms]]}]
+  if {$pins < 2} {
+    continue
+  }
+  incr signal_nets
+  if {[$net getWire] eq "NULL" || [$net getWire] eq ""} {
+    incr unrouted
+    if {$unrouted <= 20} {
+      corner_line "unrouted net [$net getName]"
+    }
+  }
+}
+corner_section "routing"
+corner_line "signal_nets $signal_nets"
+corner_line "unrouted_nets $unrouted"
+corner_line "design_is_routed [design_is_routed]"
+corner_section "end"
