@@ -5,7 +5,8 @@
 """Read the layout reports of one or more blocks and print one line each.
 
 A block passes when every net is routed, the router reports no DRC
-violation and no setup or hold slack is negative at either corner. A
+violation, no setup or hold slack is negative at either corner and eqcheck
+proved the routed netlist equal to the RTL (exit 0). A
 missing report or section, or a line that does not parse, fails the block.
 The script exits with status 1 when any block fails.
 """
@@ -41,9 +42,11 @@ RE_UNROUTED_NET = re.compile(r"^unrouted net (\S+)$")
 RE_ROUTING = re.compile(r"^(signal_nets|unrouted_nets|design_is_routed) ([0-9]+)$")
 RE_ELAPSED = re.compile(r"^elapsed_s ([0-9]+)$")
 RE_RESULT = re.compile(r"^(cells|registers|area) ([0-9.]+)$")
+RE_EQ_EXIT = re.compile(r"^eqcheck_exit ([0-9]+|none)\b.*$")
 RE_DRC_VIOLATION = re.compile(r"^violation type: (.+)$")
-RE_DRC_DETAIL = re.compile(r"^\s+(srcs|bbox|comment|layer|congestion information)\b.*$"
-                           r"|^\s*\S.*$")
+RE_DRC_DETAIL = re.compile(r"^\s+srcs:( \S+)*$"
+                           r"|^\s+bbox = \(-?[0-9.]+, -?[0-9.]+\) - \(-?[0-9.]+, -?[0-9.]+\) "
+                           r"on Layer \S+$")
 
 
 class ReportError(Exception):
@@ -241,7 +244,33 @@ def summarize(name, folder):
             raise ReportError(f"{metrics_path}: no {key}")
 
     timing, routing = read_corner_checks(os.path.join(reports, "6_corner_checks.rpt"))
+
+    # The router's count and its report must agree
     drc = count_drc(os.path.join(reports, "5_route_drc.rpt"))
+    route_path = os.path.join(logs, "5_2_route.json")
+    if not os.path.isfile(route_path):
+        raise ReportError(f"missing report {route_path}")
+    with open(route_path, encoding="utf-8") as handle:
+        route_metrics = json.load(handle)
+    if "detailedroute__route__drc_errors" not in route_metrics:
+        raise ReportError(f"{route_path}: no detailedroute__route__drc_errors")
+    if route_metrics["detailedroute__route__drc_errors"] != drc:
+        raise ReportError(f"{route_path}: {route_metrics['detailedroute__route__drc_errors']} "
+                          f"DRC violations, but {drc} in 5_route_drc.rpt")
+
+    # Only exit 0 of the equivalence checker is a proof
+    eq_path = os.path.join(folder, "eq", "result.rpt")
+    eq_exit = None
+    for line in read_lines(eq_path):
+        match = RE_EQ_EXIT.match(line)
+        if match:
+            eq_exit = match.group(1)
+        elif line.strip() and not RE_ELAPSED.match(line):
+            raise ReportError(f"{eq_path}: unparsed line: {line!r}")
+    if eq_exit is None:
+        raise ReportError(f"{eq_path}: no eqcheck_exit line")
+    if eq_exit != "0":
+        failures.append("equivalence")
 
     for (check, corner), values in timing.items():
         if values["wns"] < 0:
@@ -265,7 +294,7 @@ def summarize(name, folder):
         fields.append(f"{corner} setup {setup['wns']:.1f}/{setup['tns']:.1f}"
                       f" hold {hold['wns']:.1f}/{hold['tns']:.1f}")
     fields += [f"drc {drc}", f"unrouted {routing['unrouted_nets']}",
-               f"runtime {runtime}s"]
+               f"equivalence exit {eq_exit}", f"runtime {runtime}s"]
     verdict = "PASS" if not failures else "FAIL " + ",".join(failures)
     line = "  ".join(fields) + "  " + verdict
 

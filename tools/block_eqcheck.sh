@@ -1,0 +1,97 @@
+#!/usr/bin/env bash
+# ============================================================================
+# block_eqcheck.sh : eqcheck of a routed block against its RTL
+# ============================================================================
+# tools/block_eqcheck.sh OUT_DIR NETLIST FILE_LIST TOP [NAME=VALUE ..]
+# Writes the reference with gatesyn ref, the job file and OUT_DIR/result.rpt
+# with the exit status of eqcheck. Libraries come from SYNTH_LIBS. Only exit
+# 0 is a proof; 1 is a difference and 2 no answer.
+
+set -u -o pipefail
+
+if [ $# -lt 4 ]; then
+  echo "usage: block_eqcheck.sh OUT_DIR NETLIST FILE_LIST TOP [NAME=VALUE ..]" >&2
+  exit 1
+fi
+out_dir=$1
+netlist=$2
+file_list=$3
+top=$4
+shift 4
+
+# eqcheck refuses paths through symbolic links and inputs in its own folder
+rm -rf "$out_dir"
+mkdir -p "$out_dir/in" "$out_dir/out"
+out_dir=$(realpath "$out_dir")
+if [ ! -f "$netlist" ]; then
+  echo "eqcheck_exit none (no routed netlist $netlist)" > "$out_dir/result.rpt"
+  exit 1
+fi
+netlist=$(realpath "$netlist")
+file_list=$(realpath "$file_list")
+
+expand_list() {
+  local line
+  while read -r line || [ -n "$line" ]; do
+    line=${line%%//*}
+    line=${line%%#*}
+    line=$(echo "$line" | xargs)
+    [ -z "$line" ] && continue
+    case $line in
+      "-f "*) expand_list "${line#-f }" ;;
+      *) realpath "$line" ;;
+    esac
+  done < "$1"
+}
+
+# ============================================================================
+# Reference and netlist
+# ============================================================================
+lib_args=()
+lib_list=""
+for lib in $SYNTH_LIBS; do
+  lib_args+=(--lib "$lib")
+  lib_list+="${lib_list:+, }'$lib'"
+done
+param_args=()
+for param in "$@"; do
+  param_args+=("-G$param")
+done
+mapfile -t sources < <(expand_list "$file_list")
+
+if ! gatesyn ref --top "$top" "${lib_args[@]}" "${param_args[@]}" \
+       -o "$out_dir/in/ref.v" --findings "$out_dir/in/findings.txt" \
+       "${sources[@]}" > "$out_dir/ref.log" 2>&1; then
+  echo "eqcheck_exit none (reference not written, log: $out_dir/ref.log)" > "$out_dir/result.rpt"
+  exit 1
+fi
+cp "$netlist" "$out_dir/in/net.v"
+
+# ============================================================================
+# Job
+# ============================================================================
+cat > "$out_dir/job.yaml" <<EOF
+input_paths:
+  - ['in/ref.v', 'in/ref.v.boxes']
+  - ['in/net.v', 'in/ref.v.boxes']
+verilog_design1_top: '$top'
+verilog_design2_top: '$top'
+liberty_files: [$lib_list]
+mode: replace
+golden_x: free
+coarse_cells: true
+clock: ['i_clk']
+budget_wall_s: ${EQCHECK_BUDGET_S:-900}
+report_json: 'out/report.json'
+log_file: 'out/eqcheck.log'
+EOF
+
+cd "$out_dir" || exit 1
+start=$(date +%s)
+eqcheck --config job.yaml > eqcheck.out 2>&1
+status=$?
+{
+  echo "eqcheck_exit $status"
+  echo "elapsed_s $(( $(date +%s) - start ))"
+} > result.rpt
+exit 0
