@@ -125,7 +125,7 @@ PNR_BLOCKS ?= rob amap load sched cmdarb refresh latency frontend fetch outwr st
 
 rob_PNR_TOP        := evn_rob
 rob_PNR_PARAMS     := NUM_CHANNELS=1 ROB_LINES=512
-rob_PNR_UTIL       := 40
+rob_PNR_UTIL       := 30
 amap_PNR_TOP       := evn_amap
 amap_PNR_PARAMS    := NUM_CHANNELS=1 NUM_BANKS=16 RQ_DEPTH=64 ROB_LINES=512
 load_PNR_TOP       := evn_load
@@ -146,10 +146,12 @@ outwr_PNR_TOP      := evn_outwr
 stats_PNR_TOP      := evn_stats
 stats_PNR_PARAMS   := NUM_CHANNELS=1 NUM_BANKS=16
 
-PNR_RESULTS := $(foreach block,$(PNR_BLOCKS),$(BUILD)/pnr/$(block)/flow.rpt)
+PNR_RESULTS := $(foreach block,$(PNR_BLOCKS),$(BUILD)/pnr/$(block)/flow.rpt \
+                 $(BUILD)/pnr/$(block)/eq/result.rpt)
 PNR_LIST    := $(foreach block,$(PNR_BLOCKS),$(block)=$(BUILD)/pnr/$(block))
 
 .PHONY: pnr
+.PRECIOUS: $(BUILD)/pnr/%/synth/netlist.v
 pnr: $(PNR_RESULTS)
 	$(call pnr_report_cmd,$(PNR_LIST),$(BUILD)/pnr/summary.txt)
 
@@ -176,6 +178,14 @@ $(BUILD)/pnr/%/flow.rpt: $(BUILD)/pnr/%/synth/netlist.v $(PNR_CONFIG) $(PNR_HOOK
 	  echo "layout $*: done in $$(( $$(date +%s) - start )) s"; \
 	else \
 	  rm -f $@; echo "layout $*: failed (log: $(@D)/flow.log)"; \
+	fi
+
+# The routed netlist against the RTL of the same block
+$(BUILD)/pnr/%/eq/result.rpt: $(BUILD)/pnr/%/flow.rpt
+	@if $(call block_eqcheck_cmd,$(@D),$(BUILD)/pnr/$*/flow/results/asap7/$($*_PNR_TOP)/base/6_final.v,$(RTL_F),$($*_PNR_TOP),$($*_PNR_PARAMS)); then \
+	  echo "equivalence $*: $$(head -1 $@)"; \
+	else \
+	  echo "equivalence $*: not run ($$(head -1 $@))"; \
 	fi
 
 # ============================================================================

@@ -39,7 +39,11 @@ export CORE_UTILIZATION  ?= $(if $(BLOCK_UTILIZATION),$(BLOCK_UTILIZATION),45)
 export CORE_ASPECT_RATIO  = 1
 export CORE_MARGIN        = 2
 export PLACE_DENSITY     ?= 0.60
-export MACRO_PLACE_HALO   = 2 2
+# The RAM macros have all their signal pins on M4 along one edge, at a fine
+# pitch. With a 2 um halo the router could not reach them from the channel
+# between two macros and left over a thousand spacing faults, so the halo is
+# the platform's 10 um.
+export MACRO_PLACE_HALO   = 10 10
 
 # ============================================================================
 # Timing repair

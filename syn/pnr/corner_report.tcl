@@ -4,18 +4,18 @@
 # Runs after the final report, with the extracted parasitics loaded. Every
 # section opens with a line "section NAME" so that a missing one is seen.
 
-set report_file $::env(REPORTS_DIR)/6_corner_checks.rpt
-set handle [open $report_file w]
+set ::corner_report_file $::env(REPORTS_DIR)/6_corner_checks.rpt
+set handle [open $::corner_report_file w]
 close $handle
 
 proc corner_section {name} {
-  set handle [open $::report_file a]
+  set handle [open $::corner_report_file a]
   puts $handle "section $name"
   close $handle
 }
 
 proc corner_line {text} {
-  set handle [open $::report_file a]
+  set handle [open $::corner_report_file a]
   puts $handle $text
   close $handle
 }
@@ -29,14 +29,14 @@ foreach corner $::env(CORNERS) {
   foreach {check delay} {setup max hold min} {
     corner_section "$check $corner worst"
     report_checks -path_delay $delay -scenes $corner -format end \
-      -group_path_count 1 -digits 2 >> $report_file
+      -group_path_count 1 -digits 2 -no_line_splits >> $::corner_report_file
     corner_section "$check $corner failing"
     report_checks -path_delay $delay -scenes $corner -format end \
       -slack_max -0.0001 -group_path_count 1000000 -endpoint_path_count 1 \
-      -digits 2 >> $report_file
+      -digits 2 -no_line_splits >> $::corner_report_file
     corner_section "$check $corner paths"
     report_checks -path_delay $delay -scenes $corner -format full \
-      -group_path_count 3 -digits 2 >> $report_file
+      -group_path_count 3 -digits 2 -no_line_splits >> $::corner_report_file
   }
 }
 
