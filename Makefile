@@ -125,7 +125,7 @@ PNR_BLOCKS ?= rob amap load sched cmdarb refresh latency frontend fetch outwr st
 
 rob_PNR_TOP        := evn_rob
 rob_PNR_PARAMS     := NUM_CHANNELS=1 ROB_LINES=512
-rob_PNR_UTIL       := 30
+rob_PNR_UTIL       := 40
 amap_PNR_TOP       := evn_amap
 amap_PNR_PARAMS    := NUM_CHANNELS=1 NUM_BANKS=16 RQ_DEPTH=64 ROB_LINES=512
 load_PNR_TOP       := evn_load
@@ -134,6 +134,7 @@ sched_PNR_TOP      := evn_sched
 sched_PNR_PARAMS   := NUM_BANKS=8 RQ_DEPTH=16 WQ_DEPTH=16
 cmdarb_PNR_TOP     := evn_cmdarb
 cmdarb_PNR_PARAMS  := NUM_BANKS=8
+cmdarb_PNR_UTIL    := 30
 refresh_PNR_TOP    := evn_refresh
 refresh_PNR_PARAMS := NUM_BANKS=8
 latency_PNR_TOP    := evn_latency

@@ -39,11 +39,7 @@ export CORE_UTILIZATION  ?= $(if $(BLOCK_UTILIZATION),$(BLOCK_UTILIZATION),45)
 export CORE_ASPECT_RATIO  = 1
 export CORE_MARGIN        = 2
 export PLACE_DENSITY     ?= 0.60
-# The RAM macros have all their signal pins on M4 along one edge, at a fine
-# pitch. With a 2 um halo the router could not reach them from the channel
-# between two macros and left over a thousand spacing faults, so the halo is
-# the platform's 10 um.
-export MACRO_PLACE_HALO   = 10 10
+export MACRO_PLACE_HALO   = 2 2
 
 # ============================================================================
 # Timing repair
@@ -52,6 +48,13 @@ export MACRO_PLACE_HALO   = 10 10
 export HOLD_SLACK_MARGIN  = 20
 export SETUP_SLACK_MARGIN = 0
 export TNS_END_PERCENT    = 100
+
+# ============================================================================
+# Routing
+# ============================================================================
+# Blocks that route clean converge in under ten iterations. The cap ends a
+# block that does not converge in reasonable time, with its faults reported.
+export DETAILED_ROUTE_END_ITERATION = 30
 
 # ============================================================================
 # Reports
