@@ -118,10 +118,12 @@ $(BUILD)/synth/units_one_channel/unit_cells.rpt: $(SYNTH_SOURCES) tools/synth_un
 # The one-channel build exceeds 40,000 cells, so the layout runs unit by
 # unit. Each block is a unit of the one-channel build. The channel's units
 # take the tested sizes (8 banks, queues of 16), because the channel at the
-# shipped sizes exceeds 40,000 cells.
+# shipped sizes exceeds 40,000 cells. The pooling unit's input, accumulator
+# and output stages exceed 40,000 cells at every size the design takes, so
+# only its preparation stage is laid out.
 PNR_CONFIG := syn/pnr/config.mk
 PNR_HOOKS  := syn/pnr/corner_report.tcl
-PNR_BLOCKS ?= rob amap load sched cmdarb refresh latency frontend fetch outwr stats
+PNR_BLOCKS ?= rob amap load sched cmdarb refresh latency frontend fetch outwr stats pool_prep
 
 rob_PNR_TOP        := evn_rob
 rob_PNR_PARAMS     := NUM_CHANNELS=1 ROB_LINES=512
@@ -146,6 +148,7 @@ fetch_PNR_TOP      := evn_fetch
 outwr_PNR_TOP      := evn_outwr
 stats_PNR_TOP      := evn_stats
 stats_PNR_PARAMS   := NUM_CHANNELS=1 NUM_BANKS=16
+pool_prep_PNR_TOP  := evn_pool_prep
 
 PNR_RESULTS := $(foreach block,$(PNR_BLOCKS),$(BUILD)/pnr/$(block)/flow.rpt \
                  $(BUILD)/pnr/$(block)/eq/result.rpt)
