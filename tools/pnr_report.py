@@ -45,7 +45,7 @@ RE_RESULT = re.compile(r"^(cells|registers|area) ([0-9.]+)$")
 RE_EQ_EXIT = re.compile(r"^eqcheck_exit ([0-9]+|none)\b.*$")
 RE_DRC_VIOLATION = re.compile(r"^violation type: (.+)$")
 RE_DRC_DETAIL = re.compile(r"^\s+srcs:( \S+)*$"
-                           r"|^\s+bbox = \(-?[0-9.]+, -?[0-9.]+\) - \(-?[0-9.]+, -?[0-9.]+\) "
+                           r"|^\s+bbox = \( ?-?[0-9.]+, -?[0-9.]+ ?\) - \( ?-?[0-9.]+, -?[0-9.]+ ?\) "
                            r"on Layer \S+$")
 
 
