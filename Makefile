@@ -186,7 +186,7 @@ $(BUILD)/pnr/%/flow.rpt: $(BUILD)/pnr/%/synth/netlist.v $(PNR_CONFIG) $(PNR_HOOK
 
 # The routed netlist against the RTL of the same block
 $(BUILD)/pnr/%/eq/result.rpt: $(BUILD)/pnr/%/flow.rpt
-	@if $(call block_eqcheck_cmd,$(@D),$(BUILD)/pnr/$*/flow/results/asap7/$($*_PNR_TOP)/base/6_final.v,$(RTL_F),$($*_PNR_TOP),$($*_PNR_PARAMS)); then \
+	@if $(call block_equiv_cmd,$(@D),$(BUILD)/pnr/$*/flow/results/asap7/$($*_PNR_TOP)/base/6_final.v,$(RTL_F),$($*_PNR_TOP),$($*_PNR_PARAMS)); then \
 	  echo "equivalence $*: $$(head -1 $@)"; \
 	else \
 	  echo "equivalence $*: not run ($$(head -1 $@))"; \
