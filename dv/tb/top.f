@@ -9,6 +9,7 @@ rtl/pkg/evn_reg_pkg.sv
 -f rtl/chan/cmdref.f
 -f rtl/rob/rob.f
 -f rtl/pool/pool.f
+-f dv/formal/bind.f
 rtl/top/evn_latency.sv
 rtl/top/evn_channel.sv
 rtl/top/evn_top.sv

@@ -6,3 +6,5 @@ rtl/pkg/evn_pkg.sv
 -f rtl/macros/macros.f
 -f rtl/chan/sched.f
 dv/unit/sched/tb_sched.sv
+dv/formal/fv_sched_sva.sv
+dv/formal/fv_bind_sched.sv

@@ -1,0 +1,9 @@
+// ============================================================================
+// bind.f : formal checkers bound into the design
+// ============================================================================
+dv/formal/fv_rob_sva.sv
+dv/formal/fv_refresh_sva.sv
+dv/formal/fv_sched_sva.sv
+dv/formal/fv_bind_rob.sv
+dv/formal/fv_bind_refresh.sv
+dv/formal/fv_bind_sched.sv

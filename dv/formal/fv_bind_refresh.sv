@@ -1,0 +1,19 @@
+// ============================================================================
+// fv_bind_refresh.sv : binds the refresh checker
+// ============================================================================
+
+bind evn_refresh fv_refresh_sva #(
+    .NUM_BANKS  (NUM_BANKS),
+    .FORCE_BOUND(512)
+) u_fv_refresh (
+    .i_clk       (i_clk),
+    .i_rst_n     (i_rst_n),
+    .i_cfg       (i_cfg),
+    .i_init_done (i_init_done),
+    .o_ref_valid (o_ref_valid),
+    .o_ref       (o_ref),
+    .o_ref_forced(o_ref_forced),
+    .i_ref_grant (i_ref_grant),
+    .o_ev_lag    (o_ev_lag),
+    .o_owed      (o_owed)
+);
