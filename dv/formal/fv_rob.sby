@@ -7,7 +7,7 @@ bmc
 cover
 
 [options]
-timeout 1200
+timeout 600
 bmc: mode bmc
 bmc: depth 10
 cover: mode cover

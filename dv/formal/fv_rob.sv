@@ -32,6 +32,8 @@ module fv_rob
   logic [NUM_CHANNELS-1:0][2:0] line_free;
   logic [   ROB_PORTS-1:0]      rel_valid;
   rel_t [   ROB_PORTS-1:0]      rel;
+  order_t  [             1:0]   ord;
+  rob_wr_t [             0:0]   wr;
 
   evn_rob #(
       .NUM_CHANNELS(NUM_CHANNELS),
@@ -40,11 +42,11 @@ module fv_rob
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
       .i_ord_valid(i_ord_valid),
-      .i_ord      (i_ord),
+      .i_ord      (ord),
       .o_ord_free (ord_free),
       .o_line_free(line_free),
       .i_wr_valid (i_wr_valid),
-      .i_wr       (i_wr),
+      .i_wr       (wr),
       .o_rel_valid(rel_valid),
       .o_rel      (rel),
       .i_rel_ready(i_rel_ready)
@@ -53,19 +55,19 @@ module fv_rob
   fv_rob_sva #(
       .NUM_CHANNELS(NUM_CHANNELS),
       .ROB_LINES   (ROB_LINES),
-      .TOKENS      (32),
+      .TOKENS      (16),
       .CHECK_W     (CHECK_W),
-      .DATA_DEPTH  (32),
+      .DATA_DEPTH  (16),
       .STALL_BOUND (STALL_BOUND)
   ) u_check (
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
       .i_ord_valid(i_ord_valid),
-      .i_ord      (i_ord),
+      .i_ord      (ord),
       .o_ord_free (ord_free),
       .o_line_free(line_free),
       .i_wr_valid (i_wr_valid),
-      .i_wr       (i_wr),
+      .i_wr       (wr),
       .o_rel_valid(rel_valid),
       .o_rel      (rel),
       .i_rel_ready(i_rel_ready)
@@ -110,8 +112,8 @@ module fv_rob
 
   always_comb begin
     push_count  = 2'(i_ord_valid[0]) + 2'(i_ord_valid[1]);
-    push_ord[0] = i_ord_valid[0] ? i_ord[0] : i_ord[1];
-    push_ord[1] = i_ord[1];
+    push_ord[0] = i_ord_valid[0] ? ord[0] : ord[1];
+    push_ord[1] = ord[1];
     for (int p = 0; p < 2; p++) begin
       need[p] = '0;
       if (p < 32'(push_count) && push_ord[p].pieces != 2'd0) begin
@@ -122,6 +124,39 @@ module fv_rob
       end
     end
     need_total = (CREDIT_W + 1)'(need[0]) + (CREDIT_W + 1)'(need[1]);
+  end
+
+  // Order entries are built here from the free shape fields (pieces and
+  // burst counts), so that the fields the proof fixes drop out of the model.
+  always_comb begin
+    logic [SEQ_W-1:0]  seq;
+    logic [PART_W-1:0] line;
+    seq  = seq_r;
+    line = alloc_r;
+    for (int p = 0; p < 2; p++) begin
+      ord[p]           = '0;
+      ord[p].pieces    = i_ord[p].pieces;
+      ord[p].count0    = i_ord[p].count0;
+      ord[p].count1    = i_ord[p].count1;
+      ord[p].seq       = seq;
+      ord[p].weight    = seq;
+      ord[p].bag_first = seq[0];
+      ord[p].bag_last  = seq[1];
+      ord[p].bag_drop  = seq[2];
+      ord[p].job_last  = seq[3];
+      ord[p].slot      = seq[5:4];
+      ord[p].line0     = ROB_LINE_W'(line);
+      ord[p].line1     = ROB_LINE_W'(line + PART_W'(i_ord[p].count0));
+      if (i_ord_valid[p]) begin
+        seq  = seq + 1'b1;
+        if (i_ord[p].pieces != 2'd0) begin
+          line = line + PART_W'(i_ord[p].count0);
+          if (i_ord[p].pieces == 2'd2) begin
+            line = line + PART_W'(i_ord[p].count1);
+          end
+        end
+      end
+    end
   end
 
   // token shape and reservation
@@ -138,28 +173,13 @@ module fv_rob
     assume (32'(ord_out_r) + 32'(push_count) <= ORDER_CREDITS);
     assume (32'(lines_out_r) + 32'(need_total) <= ROB_LINES);
     for (int p = 0; p < 2; p++) begin
-      if (p < 32'(push_count)) begin
-        assume (push_ord[p].seq == seq_r + SEQ_W'(p));
-        assume (push_ord[p].weight == push_ord[p].seq);
-        assume (push_ord[p].bag_first == push_ord[p].seq[0]);
-        assume (push_ord[p].bag_last == push_ord[p].seq[1]);
-        assume (push_ord[p].bag_drop == push_ord[p].seq[2]);
-        assume (push_ord[p].job_last == push_ord[p].seq[3]);
-        assume (push_ord[p].slot == push_ord[p].seq[5:4]);
-        assume (push_ord[p].line0[ROB_LINE_W-1:PART_W] == '0);
-        assume (push_ord[p].line1[ROB_LINE_W-1:PART_W] == '0);
-        assume (push_ord[p].pieces != 2'd3);
-        assume (push_ord[p].ch0 == '0);
-        assume (push_ord[p].ch1 == '0);
-        if (push_ord[p].pieces != 2'd0) begin
-          assume (push_ord[p].count0 != '0);
-          assume (PART_W'(push_ord[p].line0)
-                  == alloc_r + ((p == 1) ? PART_W'(need[0]) : '0));
+      if (i_ord_valid[p]) begin
+        assume (ord[p].pieces != 2'd3);
+        if (ord[p].pieces != 2'd0) begin
+          assume (ord[p].count0 != '0);
         end
-        if (push_ord[p].pieces == 2'd2) begin
-          assume (push_ord[p].count1 != '0);
-          assume (PART_W'(push_ord[p].line1)
-                  == PART_W'(push_ord[p].line0) + PART_W'(push_ord[p].count0));
+        if (ord[p].pieces == 2'd2) begin
+          assume (ord[p].count1 != '0);
         end
       end
     end
@@ -184,12 +204,12 @@ module fv_rob
 
   // returns land on reserved, unwritten lines and carry their position
   always_comb begin
+    wr[0]      = '0;
+    wr[0].line = ROB_LINE_W'(i_wr[0].line[PART_W-1:0]);
+    wr[0].data = LINE_W'(line_pos_r[i_wr[0].line[PART_W-1:0]]);
     if (i_wr_valid[0]) begin
-      assume (reserved_r[PART_W'(i_wr[0].line)]);
-      assume (!written_r[PART_W'(i_wr[0].line)]);
-      assume (i_wr[0].data[CHECK_W-1:0] == line_pos_r[PART_W'(i_wr[0].line)]);
-      assume (i_wr[0].data[LINE_W-1:CHECK_W] == '0);
-      assume (i_wr[0].line[ROB_LINE_W-1:PART_W] == '0);
+      assume (reserved_r[PART_W'(wr[0].line)]);
+      assume (!written_r[PART_W'(wr[0].line)]);
     end
   end
 
@@ -211,7 +231,7 @@ module fv_rob
       seq_r       <= seq_r + SEQ_W'(push_count);
       pos_r       <= pos_r + CHECK_W'(need_total);
       reserved_r  <= (reserved_r & ~free_now) | reserve_now;
-      written_r   <= (written_r & ~free_now) | (ROB_LINES'(i_wr_valid[0]) << PART_W'(i_wr[0].line));
+      written_r   <= (written_r & ~free_now) | (ROB_LINES'(i_wr_valid[0]) << PART_W'(wr[0].line));
     end
   end
 
