@@ -3,22 +3,30 @@
 # ============================================================================
 
 [tasks]
-bmc
+prove_read
+prove_write
+prove_hold
 cover
 
 [options]
-timeout 1200
-bmc: mode bmc
-bmc: depth 20
+timeout 600
+prove_read: mode prove
+prove_write: mode prove
+prove_hold: mode prove
 cover: mode cover
 cover: depth 24
 
 [engines]
-bmc: smtbmc yices
+prove_read: abc pdr
+prove_write: abc pdr
+prove_hold: abc pdr
 cover: smtbmc yices
 
 [script]
-read_slang -D SYNTHESIS -D FORMAL evn_pkg.sv evn_ram_1r1w.sv evn_sched_age.sv evn_sched_oldest.sv evn_sched_bank.sv evn_sched_rdq.sv evn_sched_wrq.sv evn_sched_pick.sv evn_sched.sv fv_sched_sva.sv fv_sched.sv --top fv_sched
+prove_read: read_slang -D SYNTHESIS -D FORMAL evn_pkg.sv evn_ram_1r1w.sv evn_sched_age.sv evn_sched_oldest.sv evn_sched_order.sv evn_sched_bank.sv evn_sched_rdq.sv evn_sched_wrq.sv evn_sched_pick.sv evn_sched.sv fv_sched_sva.sv fv_sched.sv --top fv_sched -G CHECKS=1
+prove_write: read_slang -D SYNTHESIS -D FORMAL evn_pkg.sv evn_ram_1r1w.sv evn_sched_age.sv evn_sched_oldest.sv evn_sched_order.sv evn_sched_bank.sv evn_sched_rdq.sv evn_sched_wrq.sv evn_sched_pick.sv evn_sched.sv fv_sched_sva.sv fv_sched.sv --top fv_sched -G CHECKS=2
+prove_hold: read_slang -D SYNTHESIS -D FORMAL evn_pkg.sv evn_ram_1r1w.sv evn_sched_age.sv evn_sched_oldest.sv evn_sched_order.sv evn_sched_bank.sv evn_sched_rdq.sv evn_sched_wrq.sv evn_sched_pick.sv evn_sched.sv fv_sched_sva.sv fv_sched.sv --top fv_sched -G CHECKS=4
+cover: read_slang -D SYNTHESIS -D FORMAL evn_pkg.sv evn_ram_1r1w.sv evn_sched_age.sv evn_sched_oldest.sv evn_sched_order.sv evn_sched_bank.sv evn_sched_rdq.sv evn_sched_wrq.sv evn_sched_pick.sv evn_sched.sv fv_sched_sva.sv fv_sched.sv --top fv_sched
 prep -top fv_sched
 
 [files]
@@ -26,6 +34,7 @@ prep -top fv_sched
 ../../rtl/common/evn_ram_1r1w.sv
 ../../rtl/chan/evn_sched_age.sv
 ../../rtl/chan/evn_sched_oldest.sv
+../../rtl/chan/evn_sched_order.sv
 ../../rtl/chan/evn_sched_bank.sv
 ../../rtl/chan/evn_sched_rdq.sv
 ../../rtl/chan/evn_sched_wrq.sv

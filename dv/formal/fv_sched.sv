@@ -13,7 +13,9 @@ module fv_sched
     parameter int CAP_MAX    = 4,
     parameter int COUNT_MAX  = 2,
     parameter int READY_WAIT = 2,
-    parameter int CAP_BOUND  = 64
+    parameter int CAP_BOUND  = 48,
+    parameter int TAGS       = 16,
+    parameter bit [2:0] CHECKS = 3'b111
 ) (
     input logic                  i_clk,
     input logic                  i_rst_n,
@@ -32,9 +34,9 @@ module fv_sched
     input logic [7:0]            i_track_data
 );
 
-  localparam int BANK_IDX_W = $clog2(NUM_BANKS);
-  localparam int BA_USED_W = BANK_IDX_W - BG_W;
   localparam int WAIT_W = 4;
+  localparam int CAP_W = $clog2(CAP_MAX + 1);
+  localparam int COUNT_W = $clog2(COUNT_MAX + 1);
   localparam int RQ_CNT_W = $clog2(RQ_DEPTH + 1);
   localparam int WQ_CNT_W = $clog2(WQ_DEPTH + 1);
 
@@ -57,6 +59,13 @@ module fv_sched
   logic     [  NUM_BANKS-1:0]   rd_pending;
   logic     [  NUM_BANKS-1:0]   wr_pending;
   logic                         drain;
+  sched_cfg_t                   cfg;
+  rd_piece_t                    rd;
+  wr_burst_t                    wr;
+  logic     [  NUM_BANKS-1:0]   rdy_act;
+  logic     [  NUM_BANKS-1:0]   rdy_pre;
+  logic     [  NUM_BANKS-1:0]   rdy_rd;
+  logic     [  NUM_BANKS-1:0]   rdy_wr;
 
   evn_sched #(
       .NUM_BANKS(NUM_BANKS),
@@ -65,12 +74,12 @@ module fv_sched
   ) u_sched (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
-      .i_cfg       (i_cfg),
+      .i_cfg       (cfg),
       .i_rd_valid  (i_rd_valid),
-      .i_rd        (i_rd),
+      .i_rd        (rd),
       .o_rd_credit (rd_credit),
       .i_wr_valid  (i_wr_valid),
-      .i_wr        (i_wr),
+      .i_wr        (wr),
       .o_wr_credit (wr_credit),
       .i_fence_wait(i_fence_wait),
       .o_col_valid (col_valid),
@@ -81,10 +90,10 @@ module fv_sched
       .i_row_grant (row_grant),
       .o_wr_data   (wr_data),
       .o_wr_mask   (wr_mask),
-      .i_rdy_act   (i_rdy_act),
-      .i_rdy_pre   (i_rdy_pre),
-      .i_rdy_rd    (i_rdy_rd),
-      .i_rdy_wr    (i_rdy_wr),
+      .i_rdy_act   (rdy_act),
+      .i_rdy_pre   (rdy_pre),
+      .i_rdy_rd    (rdy_rd),
+      .i_rdy_wr    (rdy_wr),
       .i_issue_valid(issue_valid),
       .i_issue     (issue),
       .i_act_block ('0),
@@ -98,16 +107,18 @@ module fv_sched
   fv_sched_sva #(
       .NUM_BANKS  (NUM_BANKS),
       .CAP_BOUND  (CAP_BOUND),
-      .TAG_ENTRIES(64),
-      .HOLD_SLACK (3)
+      .TAG_ENTRIES(TAGS),
+      .HOLD_SLACK (3),
+      .CAP_MAX    (CAP_MAX),
+      .CHECKS     (CHECKS)
   ) u_check (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
-      .i_cfg       (i_cfg),
+      .i_cfg       (cfg),
       .i_rd_valid  (i_rd_valid),
-      .i_rd        (i_rd),
+      .i_rd        (rd),
       .i_wr_valid  (i_wr_valid),
-      .i_wr        (i_wr),
+      .i_wr        (wr),
       .i_issue_valid(issue_valid),
       .i_issue     (issue),
       .o_col_valid (col_valid),
@@ -138,6 +149,8 @@ module fv_sched
   // ==========================================================================
   // Reset and configuration
   // ==========================================================================
+  // Fields that the proof holds constant are tied here rather than assumed,
+  // so that the logic behind them drops out of the model.
   logic                  started_r = 1'b0;
   sched_cfg_t            cfg_r;
   logic [ROB_LINE_W-1:0] track_tag_r;
@@ -151,15 +164,20 @@ module fv_sched
   end
 
   always_comb begin
+    cfg         = i_cfg;
+    cfg.age_cap = 16'(i_cfg.age_cap[CAP_W-1:0]);
+  end
+
+  always_comb begin
     assume (i_rst_n == started_r);
     if (started_r) begin
       assume (i_cfg == cfg_r);
       assume (i_track_tag == track_tag_r);
       assume (i_track_data == track_data_r);
     end
-    assume (32'(i_cfg.age_cap) >= CAP_MIN && 32'(i_cfg.age_cap) <= CAP_MAX);
-    assume (i_cfg.wq_low < i_cfg.wq_high);
-    assume (32'(i_cfg.wq_high) <= WQ_DEPTH);
+    assume (32'(cfg.age_cap) >= CAP_MIN && 32'(cfg.age_cap) <= CAP_MAX);
+    assume (cfg.wq_low < cfg.wq_high);
+    assume (32'(cfg.wq_high) <= WQ_DEPTH);
     if (!i_rst_n) begin
       assume (!i_rd_valid);
       assume (!i_wr_valid);
@@ -170,16 +188,12 @@ module fv_sched
   // Senders
   // ==========================================================================
   // Credits as the senders hold them. Read tags step by two per piece and
-  // write data by one per burst, so the tracked request is unique.
+  // write data by one per burst, so the tracked request is unique. Traffic
+  // goes to banks 0 and 1 (bank group 0) and to rows 0 and 1.
   logic [RQ_CNT_W-1:0]   rd_credits_r;
   logic [WQ_CNT_W-1:0]   wr_credits_r;
   logic [ROB_LINE_W-2:0] rd_id_r;
   logic [           7:0] wr_id_r;
-  logic [BANK_IDX_W-1:0] rd_bank;
-  logic [BANK_IDX_W-1:0] wr_bank;
-
-  assign rd_bank = {i_rd.bg, i_rd.ba[BA_USED_W-1:0]};
-  assign wr_bank = {i_wr.bg, i_wr.ba[BA_USED_W-1:0]};
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -196,78 +210,147 @@ module fv_sched
   end
 
   always_comb begin
+    rd       = i_rd;
+    rd.bg    = '0;
+    rd.ba    = BA_W'(i_rd.ba[0]);
+    rd.row   = ROW_W'(i_rd.row[0]);
+    rd.count = NBURST_W'(i_rd.count[COUNT_W-1:0]);
+    rd.tag   = {rd_id_r, 1'b0};
+    wr       = i_wr;
+    wr.bg    = '0;
+    wr.ba    = BA_W'(i_wr.ba[0]);
+    wr.row   = ROW_W'(i_wr.row[0]);
+    wr.data  = LINE_W'(wr_id_r);
+    wr.mask  = '0;
+  end
+
+  always_comb begin
     if (i_rd_valid) begin
       assume (rd_credits_r != '0);
-      assume (i_rd.tag == {rd_id_r, 1'b0});
-      assume (32'(rd_bank) < TRAFFIC);
-      assume (i_rd.ba[BA_W-1:BA_USED_W] == '0);
-      assume (i_rd.row[ROW_W-1:1] == '0);
-      assume (i_rd.count != '0 && 32'(i_rd.count) <= COUNT_MAX);
-      assume (7'(i_rd.col) + 7'(i_rd.count) <= 7'd64);
+      assume (rd.count != '0 && 32'(rd.count) <= COUNT_MAX);
+      assume (7'(rd.col) + 7'(rd.count) <= 7'd64);
     end
     if (i_wr_valid) begin
       assume (wr_credits_r != '0);
-      assume (i_wr.data[7:0] == wr_id_r);
-      assume (32'(wr_bank) < TRAFFIC);
-      assume (i_wr.ba[BA_W-1:BA_USED_W] == '0);
-      assume (i_wr.row[ROW_W-1:1] == '0);
     end
   end
 
   // ==========================================================================
   // Ready bits
   // ==========================================================================
-  // A ready bit is set within READY_WAIT cycles and, like a timer, falls only
-  // after a command has been issued.
-  logic                             issued_r;
-  logic [NUM_BANKS-1:0]             act_r;
-  logic [NUM_BANKS-1:0]             pre_r;
-  logic [NUM_BANKS-1:0]             rd_r;
-  logic [NUM_BANKS-1:0]             wr_r;
-  logic [NUM_BANKS-1:0][WAIT_W-1:0] act_wait_r;
-  logic [NUM_BANKS-1:0][WAIT_W-1:0] pre_wait_r;
-  logic [NUM_BANKS-1:0][WAIT_W-1:0] rd_wait_r;
-  logic [NUM_BANKS-1:0][WAIT_W-1:0] wr_wait_r;
+  // A ready bit is set within READY_WAIT cycles. Like the timers behind it, it
+  // falls only in the cycle after a command that the timing table links to it
+  // (section 7.3): an ACT to any bank, a PRE or auto-precharge to the bank for
+  // ACT; an ACT, RD or WR to the bank for PRE; an ACT to the bank or any RD or
+  // WR for RD and WR. Banks without traffic stay ready.
+  logic [TRAFFIC-1:0]             act_r;
+  logic [TRAFFIC-1:0]             pre_r;
+  logic [TRAFFIC-1:0]             rd_r;
+  logic [TRAFFIC-1:0]             wr_r;
+  logic [TRAFFIC-1:0]             act_cause;
+  logic [TRAFFIC-1:0]             pre_cause;
+  logic [TRAFFIC-1:0]             col_cause;
+  logic [TRAFFIC-1:0]             act_cause_r;
+  logic [TRAFFIC-1:0]             pre_cause_r;
+  logic [TRAFFIC-1:0]             col_cause_r;
+  logic [TRAFFIC-1:0][WAIT_W-1:0] act_wait_r;
+  logic [TRAFFIC-1:0][WAIT_W-1:0] pre_wait_r;
+  logic [TRAFFIC-1:0][WAIT_W-1:0] rd_wait_r;
+  logic [TRAFFIC-1:0][WAIT_W-1:0] wr_wait_r;
+
+  always_comb begin
+    rdy_act = '1;
+    rdy_pre = '1;
+    rdy_rd  = '1;
+    rdy_wr  = '1;
+    rdy_act[TRAFFIC-1:0] = i_rdy_act[TRAFFIC-1:0];
+    rdy_pre[TRAFFIC-1:0] = i_rdy_pre[TRAFFIC-1:0];
+    rdy_rd[TRAFFIC-1:0]  = i_rdy_rd[TRAFFIC-1:0];
+    rdy_wr[TRAFFIC-1:0]  = i_rdy_wr[TRAFFIC-1:0];
+  end
+
+  always_comb begin
+    act_cause = '0;
+    pre_cause = '0;
+    col_cause = '0;
+    for (int s = 0; s < 2; s++) begin
+      if (issue_valid[s]) begin
+        for (int b = 0; b < TRAFFIC; b++) begin
+          logic same;
+          same = (issue[s].bg == '0) && (32'(issue[s].ba) == b);
+          unique case (issue[s].cmd)
+            CMD_ACT: begin
+              act_cause[b] = 1'b1;
+              if (same) begin
+                pre_cause[b] = 1'b1;
+                col_cause[b] = 1'b1;
+              end
+            end
+            CMD_PRE: begin
+              if (same) begin
+                act_cause[b] = 1'b1;
+              end
+            end
+            CMD_RD, CMD_WR: begin
+              col_cause[b] = 1'b1;
+              if (same) begin
+                pre_cause[b] = 1'b1;
+                if (issue[s].ap) begin
+                  act_cause[b] = 1'b1;
+                end
+              end
+            end
+            default: begin
+            end
+          endcase
+        end
+      end
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      issued_r   <= 1'b0;
-      act_r      <= '0;
-      pre_r      <= '0;
-      rd_r       <= '0;
-      wr_r       <= '0;
-      act_wait_r <= '0;
-      pre_wait_r <= '0;
-      rd_wait_r  <= '0;
-      wr_wait_r  <= '0;
-      deny_r     <= 1'b0;
+      act_r       <= '0;
+      pre_r       <= '0;
+      rd_r        <= '0;
+      wr_r        <= '0;
+      act_cause_r <= '0;
+      pre_cause_r <= '0;
+      col_cause_r <= '0;
+      act_wait_r  <= '0;
+      pre_wait_r  <= '0;
+      rd_wait_r   <= '0;
+      wr_wait_r   <= '0;
+      deny_r      <= 1'b0;
     end else begin
-      issued_r <= |issue_valid;
-      act_r    <= i_rdy_act;
-      pre_r    <= i_rdy_pre;
-      rd_r     <= i_rdy_rd;
-      wr_r     <= i_rdy_wr;
-      deny_r   <= row_valid && !row_grant;
-      for (int b = 0; b < NUM_BANKS; b++) begin
-        act_wait_r[b] <= i_rdy_act[b] ? '0 : act_wait_r[b] + 1'b1;
-        pre_wait_r[b] <= i_rdy_pre[b] ? '0 : pre_wait_r[b] + 1'b1;
-        rd_wait_r[b]  <= i_rdy_rd[b] ? '0 : rd_wait_r[b] + 1'b1;
-        wr_wait_r[b]  <= i_rdy_wr[b] ? '0 : wr_wait_r[b] + 1'b1;
+      act_r       <= rdy_act[TRAFFIC-1:0];
+      pre_r       <= rdy_pre[TRAFFIC-1:0];
+      rd_r        <= rdy_rd[TRAFFIC-1:0];
+      wr_r        <= rdy_wr[TRAFFIC-1:0];
+      act_cause_r <= act_cause;
+      pre_cause_r <= pre_cause;
+      col_cause_r <= col_cause;
+      deny_r      <= row_valid && !row_grant;
+      for (int b = 0; b < TRAFFIC; b++) begin
+        act_wait_r[b] <= rdy_act[b] ? '0 : act_wait_r[b] + 1'b1;
+        pre_wait_r[b] <= rdy_pre[b] ? '0 : pre_wait_r[b] + 1'b1;
+        rd_wait_r[b]  <= rdy_rd[b] ? '0 : rd_wait_r[b] + 1'b1;
+        wr_wait_r[b]  <= rdy_wr[b] ? '0 : wr_wait_r[b] + 1'b1;
       end
     end
   end
 
   always_comb begin
-    for (int b = 0; b < NUM_BANKS; b++) begin
-      assume (i_rdy_act[b] || 32'(act_wait_r[b]) < READY_WAIT);
-      assume (i_rdy_pre[b] || 32'(pre_wait_r[b]) < READY_WAIT);
-      assume (i_rdy_rd[b] || 32'(rd_wait_r[b]) < READY_WAIT);
-      assume (i_rdy_wr[b] || 32'(wr_wait_r[b]) < READY_WAIT);
-      if (started_r && !issued_r) begin
-        assume (i_rdy_act[b] || !act_r[b]);
-        assume (i_rdy_pre[b] || !pre_r[b]);
-        assume (i_rdy_rd[b] || !rd_r[b]);
-        assume (i_rdy_wr[b] || !wr_r[b]);
+    for (int b = 0; b < TRAFFIC; b++) begin
+      assume (rdy_act[b] || 32'(act_wait_r[b]) < READY_WAIT);
+      assume (rdy_pre[b] || 32'(pre_wait_r[b]) < READY_WAIT);
+      assume (rdy_rd[b] || 32'(rd_wait_r[b]) < READY_WAIT);
+      assume (rdy_wr[b] || 32'(wr_wait_r[b]) < READY_WAIT);
+      if (started_r) begin
+        assume (rdy_act[b] || !act_r[b] || act_cause_r[b]);
+        assume (rdy_pre[b] || !pre_r[b] || pre_cause_r[b]);
+        assume (rdy_rd[b] || !rd_r[b] || col_cause_r[b]);
+        assume (rdy_wr[b] || !wr_r[b] || col_cause_r[b]);
       end
     end
   end

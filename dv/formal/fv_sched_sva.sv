@@ -8,7 +8,9 @@ module fv_sched_sva
     parameter int NUM_BANKS   = 16,
     parameter int CAP_BOUND   = 64,
     parameter int TAG_ENTRIES = 1024,
-    parameter int HOLD_SLACK  = 3
+    parameter int HOLD_SLACK  = 3,
+    parameter int CAP_MAX     = 65535,
+    parameter bit [2:0] CHECKS = 3'b111
 ) (
     input logic       i_clk,
     input logic       i_rst_n,
@@ -27,7 +29,7 @@ module fv_sched_sva
     input logic [7:0] i_track_data
 );
 
-  localparam int WAIT_W = 17;
+  localparam int WAIT_W = $clog2(CAP_MAX + CAP_BOUND + 1) + 1;
   localparam int BANK_IDX_W = $clog2(NUM_BANKS);
   localparam int BA_USED_W = BANK_IDX_W - BG_W;
   localparam int ENTRY_W = $clog2(TAG_ENTRIES);
@@ -185,12 +187,19 @@ module fv_sched_sva
   // Assertions
   // ==========================================================================
 `ifdef FORMAL
-  ap_read_bound :
-  assert property (@(posedge i_clk) !i_rst_n || !rd_late);
-  ap_write_bound :
-  assert property (@(posedge i_clk) !i_rst_n || !wr_late);
-  ap_hold :
-  assert property (@(posedge i_clk) !i_rst_n || !hold_broken);
+  // CHECKS picks the properties of one run, so each is proved on its own
+  if (CHECKS[0]) begin : g_read_bound
+    ap_read_bound :
+    assert property (@(posedge i_clk) !i_rst_n || !rd_late);
+  end
+  if (CHECKS[1]) begin : g_write_bound
+    ap_write_bound :
+    assert property (@(posedge i_clk) !i_rst_n || !wr_late);
+  end
+  if (CHECKS[2]) begin : g_hold
+    ap_hold :
+    assert property (@(posedge i_clk) !i_rst_n || !hold_broken);
+  end
 
   cp_read_old :
   cover property (@(posedge i_clk) i_rst_n && rd_done_old);
