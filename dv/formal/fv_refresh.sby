@@ -4,25 +4,29 @@
 
 [tasks]
 prove_all_bank
-prove_fallback
+prove_per_bank
+prove_power
 cover
 
 [options]
 timeout 1200
 prove_all_bank: mode prove
 prove_all_bank: depth 26
-prove_fallback: mode prove
-prove_fallback: depth 40
+prove_per_bank: mode prove
+prove_per_bank: depth 34
+prove_power: mode prove
+prove_power: depth 34
 cover: mode cover
-cover: depth 30
+cover: depth 40
 
 [engines]
 smtbmc yices
 
 [script]
 prove_all_bank: read_slang -D SYNTHESIS -D FORMAL evn_pkg.sv evn_refresh_ledger.sv evn_refresh_pick.sv evn_refresh.sv fv_refresh_sva.sv fv_refresh.sv --top fv_refresh -G TREFI=64 -G TREFI_MIN=32 -G MODES=1
-prove_fallback: read_slang -D SYNTHESIS -D FORMAL evn_pkg.sv evn_refresh_ledger.sv evn_refresh_pick.sv evn_refresh.sv fv_refresh_sva.sv fv_refresh.sv --top fv_refresh -G TREFI=64 -G TREFI_MIN=32 -G MODES=2 -G FALLBACK_MAX=0
-cover: read_slang -D SYNTHESIS -D FORMAL evn_pkg.sv evn_refresh_ledger.sv evn_refresh_pick.sv evn_refresh.sv fv_refresh_sva.sv fv_refresh.sv --top fv_refresh -G TREFI=64 -G TREFI_MIN=32 -G MODES=3
+prove_per_bank: read_slang -D SYNTHESIS -D FORMAL evn_pkg.sv evn_refresh_ledger.sv evn_refresh_pick.sv evn_refresh.sv fv_refresh_sva.sv fv_refresh.sv --top fv_refresh -G TREFI=64 -G TREFI_MIN=32 -G MODES=6
+prove_power: read_slang -D SYNTHESIS -D FORMAL evn_pkg.sv evn_refresh_ledger.sv evn_refresh_pick.sv evn_refresh.sv fv_refresh_sva.sv fv_refresh.sv --top fv_refresh -G TREFI=64 -G TREFI_MIN=32 -G MODES=7 -G POWER=1
+cover: read_slang -D SYNTHESIS -D FORMAL evn_pkg.sv evn_refresh_ledger.sv evn_refresh_pick.sv evn_refresh.sv fv_refresh_sva.sv fv_refresh.sv --top fv_refresh -G TREFI=64 -G TREFI_MIN=32 -G MODES=7 -G POWER=1
 prep -top fv_refresh
 
 [files]

@@ -13,9 +13,10 @@ module fv_refresh
     parameter int TREFI       = 0,
     parameter int TREFI_MIN   = 256,
     parameter int TREFI_MAX   = 1023,
-    parameter int FORCE_BOUND = 40,
+    parameter int FORCE_BOUND = 32,
     parameter int MODES       = 3'b111,
-    parameter int FALLBACK_MAX = 31
+    parameter int FALLBACK_MAX = 31,
+    parameter bit POWER       = 1'b0
 ) (
     input logic                 i_clk,
     input logic                 i_rst_n,
@@ -36,6 +37,7 @@ module fv_refresh
   localparam int BANK_IDX_W = $clog2(NUM_BANKS);
   localparam int BA_USED_W = BANK_IDX_W - BG_W;
   localparam int WAIT_W = 4;
+  localparam int IDLE_MAX_W = 3;
 
   // ==========================================================================
   // Unit under proof
@@ -51,9 +53,9 @@ module fv_refresh
   always_comb begin
     cfg            = i_cfg;
     cfg.enable     = 1'b1;
-    cfg.pd_idle    = '0;
-    cfg.sr_idle    = '0;
-    cfg.sr_request = 1'b0;
+    cfg.pd_idle    = POWER ? 16'(i_cfg.pd_idle[IDLE_MAX_W-1:0]) : '0;
+    cfg.sr_idle    = POWER ? 16'(i_cfg.sr_idle[IDLE_MAX_W-1:0]) : '0;
+    cfg.sr_request = POWER && i_cfg.sr_request;
     trefi          = (TREFI != 0) ? REFI_W'(TREFI) : i_trefi;
     rd_pending     = {{(NUM_BANKS - TRAFFIC) {1'b0}}, i_rd_pending[TRAFFIC-1:0]};
     wr_pending     = {{(NUM_BANKS - TRAFFIC) {1'b0}}, i_wr_pending[TRAFFIC-1:0]};
@@ -119,8 +121,10 @@ module fv_refresh
   // ==========================================================================
   // Reset and configuration
   // ==========================================================================
-  // Power-down and self-refresh are left off, so every cycle counts toward
-  // the deadline.
+  // Without POWER, power-down and self-refresh are left off, so every cycle
+  // counts toward the deadline. With it, the idle times are 0 to 7 cycles and
+  // the self-refresh request is free, so both states are entered and left
+  // as often as the proof allows.
   logic     started_r = 1'b0;
   ref_cfg_t cfg_r;
   logic     [REFI_W-1:0] trefi_r;
@@ -163,6 +167,14 @@ module fv_refresh
   logic [BANK_IDX_W-1:0]           ref_bank;
   logic                            ref_all;
   logic [NUM_BANKS-1:0]            open_nxt;
+  logic                            down_r;
+  logic                            self_r;
+  logic [   WAIT_W-1:0]            exit_wait_r;
+  logic                            power_cmd;
+  logic                            exit_offer;
+
+  assign power_cmd  = i_ref_grant && ref_cmd.cmd inside {CMD_PDE, CMD_PDX, CMD_SRE, CMD_SRX};
+  assign exit_offer = ref_valid && ref_cmd.cmd inside {CMD_PDX, CMD_SRX};
 
   assign cmd_bank = {i_cmd.bg, i_cmd.ba[BA_USED_W-1:0]};
   assign ref_bank = {ref_cmd.bg, ref_cmd.ba[BA_USED_W-1:0]};
@@ -204,7 +216,21 @@ module fv_refresh
       refpb_wait_r <= '0;
       refab_wait_r <= '0;
       grant_wait_r <= '0;
+      down_r       <= 1'b0;
+      self_r       <= 1'b0;
+      exit_wait_r  <= '0;
     end else begin
+      if (i_ref_grant) begin
+        unique case (ref_cmd.cmd)
+          CMD_PDE: down_r <= 1'b1;
+          CMD_PDX: down_r <= 1'b0;
+          CMD_SRE: self_r <= 1'b1;
+          CMD_SRX: self_r <= 1'b0;
+          default: begin
+          end
+        endcase
+      end
+      exit_wait_r <= (exit_offer && !i_ref_grant) ? exit_wait_r + 1'b1 : '0;
       open_r  <= open_nxt;
       block_r <= act_block;
       force_r <= bank_force;
@@ -270,6 +296,18 @@ module fv_refresh
     if (ref_valid && ref_forced && 32'(grant_wait_r) >= GRANT_WAIT - 1) begin
       assume (i_ref_grant);
     end
+
+    // In power-down and self-refresh the scheduler is silent and no piece is
+    // in progress (section 7.3). An exit is granted within GRANT_WAIT cycles.
+    if (down_r || self_r || power_cmd) begin
+      assume (!i_cmd_valid);
+    end
+    if (down_r || self_r) begin
+      assume (bank_busy == '0);
+    end
+    if (exit_offer && 32'(exit_wait_r) >= GRANT_WAIT - 1) begin
+      assume (i_ref_grant);
+    end
   end
 
   // ==========================================================================
@@ -289,8 +327,10 @@ module fv_refresh
 
   always_comb begin
     helper_ok = 1'b1;
-    if (u_refresh.state_r > 3'd3 || u_refresh.kind_r > 3'd3 || u_refresh.self_r
-        || u_refresh.settle_r > 2'd2) begin
+    if (!POWER && (u_refresh.state_r > 3'd3 || u_refresh.kind_r > 3'd3 || u_refresh.self_r)) begin
+      helper_ok = 1'b0;
+    end
+    if (u_refresh.settle_r > 2'd2) begin
       helper_ok = 1'b0;
     end
     if (u_refresh.u_ledger.run_r && !run) begin
@@ -337,5 +377,15 @@ module fv_refresh
 
   ah_reachable :
   assert property (@(posedge i_clk) !i_rst_n || !started_r || helper_ok);
+
+  // ==========================================================================
+  // Power-state covers
+  // ==========================================================================
+  if (POWER) begin : g_power_cover
+    cp_down_exit :
+    cover property (@(posedge i_clk) i_rst_n && i_ref_grant && ref_cmd.cmd == CMD_PDX);
+    cp_self_exit :
+    cover property (@(posedge i_clk) i_rst_n && i_ref_grant && ref_cmd.cmd == CMD_SRX);
+  end
 
 endmodule
