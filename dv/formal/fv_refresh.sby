@@ -24,8 +24,8 @@ smtbmc yices
 
 [script]
 prove_all_bank: read_slang -D SYNTHESIS -D FORMAL evn_pkg.sv evn_refresh_ledger.sv evn_refresh_pick.sv evn_refresh.sv fv_refresh_sva.sv fv_refresh.sv --top fv_refresh -G TREFI=64 -G TREFI_MIN=32 -G MODES=1
-prove_per_bank: read_slang -D SYNTHESIS -D FORMAL evn_pkg.sv evn_refresh_ledger.sv evn_refresh_pick.sv evn_refresh.sv fv_refresh_sva.sv fv_refresh.sv --top fv_refresh -G TREFI=64 -G TREFI_MIN=32 -G MODES=6
-prove_power: read_slang -D SYNTHESIS -D FORMAL evn_pkg.sv evn_refresh_ledger.sv evn_refresh_pick.sv evn_refresh.sv fv_refresh_sva.sv fv_refresh.sv --top fv_refresh -G TREFI=64 -G TREFI_MIN=32 -G MODES=7 -G POWER=1
+prove_per_bank: read_slang -D SYNTHESIS -D FORMAL evn_pkg.sv evn_refresh_ledger.sv evn_refresh_pick.sv evn_refresh.sv fv_refresh_sva.sv fv_refresh.sv --top fv_refresh -G TREFI=64 -G TREFI_MIN=32 -G MODES=6 -G FALLBACK_MAX=0
+prove_power: read_slang -D SYNTHESIS -D FORMAL evn_pkg.sv evn_refresh_ledger.sv evn_refresh_pick.sv evn_refresh.sv fv_refresh_sva.sv fv_refresh.sv --top fv_refresh -G TREFI=64 -G TREFI_MIN=32 -G MODES=7 -G POWER=1 -G FALLBACK_MAX=0
 cover: read_slang -D SYNTHESIS -D FORMAL evn_pkg.sv evn_refresh_ledger.sv evn_refresh_pick.sv evn_refresh.sv fv_refresh_sva.sv fv_refresh.sv --top fv_refresh -G TREFI=64 -G TREFI_MIN=32 -G MODES=7 -G POWER=1
 prep -top fv_refresh
 

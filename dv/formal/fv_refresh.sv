@@ -333,6 +333,10 @@ module fv_refresh
     if (u_refresh.settle_r > 2'd2) begin
       helper_ok = 1'b0;
     end
+    if ((u_refresh.state_r == 3'd6) != u_refresh.self_r || u_refresh.self_r != self_r
+        || (u_refresh.state_r == 3'd5) != down_r) begin
+      helper_ok = 1'b0;
+    end
     if (u_refresh.u_ledger.run_r && !run) begin
       helper_ok = 1'b0;
     end
