@@ -7,7 +7,7 @@ bmc
 cover
 
 [options]
-timeout 600
+timeout 1200
 bmc: mode bmc
 bmc: depth 10
 cover: mode cover
