@@ -13,6 +13,14 @@ sim_cmd = poppy sim -f $(1) $(2) --top $(3) --seed $(4) \
 # $(call sim_compile_cmd,FILELIST,TOP,ARGS): compile and elaborate, no run
 sim_compile_cmd = poppy sim --lint-only -f $(1) --top $(2) $(3)
 
+# Netlist runs: the cell models' specify blocks are dropped, so every cell has
+# zero delay, and files without a timescale take that of the cell models.
+SIM_GATES_OPTS := -nospecify --timescale 1ns/10ps
+
+# $(call sim_gates_random,SEED): the netlist's flops start from random values.
+# The two-state random start of sim_cmd needed over 4 GB on the netlist.
+sim_gates_random = -initreg random:$(1)
+
 # ============================================================================
 # Elaboration check
 # ============================================================================
