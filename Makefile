@@ -98,6 +98,9 @@ $(BUILD)/synth/%/results.rpt: $(SYNTH_SOURCES)
 	  rm -f $@; echo "synthesis $*: failed (log: $(@D)/synth.log)"; exit 1; \
 	fi
 
+# Netlist of the one-channel build in the simulator
+include dv/gates/gates.mk
+
 # Cells by unit of the one-channel build, for partitioning the layout
 .PHONY: synth-units
 synth-units: $(BUILD)/synth/units_one_channel/unit_cells.rpt

@@ -135,6 +135,11 @@ module tb_top
   // ==========================================================================
   // Engine
   // ==========================================================================
+  // A synthesized netlist has its parameters fixed by its build, so the gate
+  // run passes the build's values to this testbench instead.
+`ifdef EVN_GATES
+  evn_top u_dut (
+`else
   evn_top #(
     .NUM_CHANNELS (NUM_CHANNELS),
     .NUM_BANKS    (NUM_BANKS),
@@ -143,6 +148,7 @@ module tb_top
     .ROB_KBYTES   (ROB_KBYTES),
     .DIM_LIMIT    (DIM_LIMIT)
   ) u_dut (
+`endif
     .i_clk            (clk),
     .i_rst_n          (rst_n),
     .i_s_axil_awvalid (axil_awvalid),
