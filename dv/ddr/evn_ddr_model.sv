@@ -82,6 +82,7 @@ module evn_ddr_model
 
   bit                lag_armed;
   longint            lag_boundary;
+  longint            self_refresh_due;
   int                debt [NUM_BANKS];
   bit                lag_late [NUM_BANKS];
 
@@ -90,6 +91,7 @@ module evn_ddr_model
   // ==========================================================================
   longint unsigned   command_count [COMMAND_CODES];
   longint unsigned   refresh_count [NUM_BANKS];
+  longint unsigned   self_refresh_count [NUM_BANKS];
   int                max_debt [NUM_BANKS];
   longint unsigned   busy_count;
   int                error_count;
@@ -201,8 +203,9 @@ module evn_ddr_model
     sre_time      = NEVER;
     srx_time      = NEVER;
     mrw_time      = NEVER;
-    lag_armed     = 1'b0;
-    lag_boundary  = NEVER;
+    lag_armed        = 1'b0;
+    lag_boundary     = NEVER;
+    self_refresh_due = NEVER;
     foreach (debt[b]) begin
       debt[b]     = 0;
       lag_late[b] = 1'b0;
@@ -224,8 +227,9 @@ module evn_ddr_model
     foreach (timing[i]) timing[i] = TIMING_RESET[i];
     foreach (command_count[i]) command_count[i] = 0;
     foreach (refresh_count[b]) begin
-      refresh_count[b] = 0;
-      max_debt[b]      = 0;
+      refresh_count[b]      = 0;
+      self_refresh_count[b] = 0;
+      max_debt[b]           = 0;
     end
   endfunction
 
@@ -244,18 +248,28 @@ module evn_ddr_model
     end
   endfunction
 
-  // Boundaries inside self-refresh add nothing because the device refreshes
-  // itself there.
+  // Boundaries keep adding in self-refresh. The device's own refresh pays
+  // every bank once per full tREFI since SRE, and at a tie it comes first.
   function automatic void advance_lag(longint now);
+    longint step;
     if (!lag_armed) return;
-    while (lag_boundary <= now) begin
-      if (power != POWER_SELF_REFRESH) begin
+    step = timing[T_REFI] > 0 ? longint'(timing[T_REFI]) : longint'(1);
+    forever begin
+      if (power == POWER_SELF_REFRESH && self_refresh_due <= now && self_refresh_due <= lag_boundary) begin
+        foreach (debt[b]) begin
+          self_refresh_count[b]++;
+          if (debt[b] > DEBT_FLOOR) debt[b]--;
+        end
+        self_refresh_due += step;
+      end else if (lag_boundary <= now) begin
         foreach (debt[b]) begin
           debt[b]++;
           if (debt[b] > max_debt[b]) max_debt[b] = debt[b];
         end
+        lag_boundary += step;
+      end else begin
+        break;
       end
-      lag_boundary += timing[T_REFI] > 0 ? longint'(timing[T_REFI]) : longint'(1);
     end
   endfunction
 
@@ -478,11 +492,18 @@ module evn_ddr_model
 
       CMD_SRE: begin
         bit any_open;
-        any_open = 1'b0;
-        foreach (banks[b]) if (bank_busy_open(b, now)) any_open = 1'b1;
+        bit refreshing;
+        any_open   = 1'b0;
+        refreshing = 1'b0;
+        foreach (banks[b]) begin
+          if (bank_in_refresh(b, now)) refreshing = 1'b1;
+          else if (bank_busy_open(b, now)) any_open = 1'b1;
+        end
+        if (refreshing) violation(RULE_BANK_REFRESH, $sformatf("SRE at tCK %0d during a REFPB", now));
         if (any_open) violation(RULE_SRE_OPEN, $sformatf("SRE at tCK %0d", now));
-        power    = POWER_SELF_REFRESH;
-        sre_time = now;
+        power            = POWER_SELF_REFRESH;
+        sre_time         = now;
+        self_refresh_due = now + (timing[T_REFI] > 0 ? longint'(timing[T_REFI]) : longint'(1));
       end
 
       CMD_SRX: begin

@@ -51,7 +51,7 @@ module tb_ddr #(
 
   // Variants run for each timing rule, in timing_e order
   localparam int TIMING_VARIANTS [TIMING_COUNT] = '{
-    2, 5, 2, 1, 2, 2, 3, 2, 2, 3, 1, 1, 2, 2, 2, 1, 3, 1, 1, 1, 1, 2, 0
+    2, 5, 2, 1, 2, 2, 3, 2, 2, 3, 1, 1, 2, 2, 2, 1, 3, 2, 2, 1, 1, 2, 0
   };
 
   typedef struct {
@@ -813,14 +813,16 @@ module tb_ddr #(
       T_XP: begin
         single(b, CMD_PDE);
         single(b + TCKE, CMD_PDX);
-        act(b + TCKE + TXP - s, 0, 0, 10);
+        if (variant == 0) act(b + TCKE + TXP - s, 0, 0, 10);
+        else              single(b + TCKE + TXP - s, CMD_REFAB);
         last = b + TCKE + TXP;
       end
 
       T_XSR: begin
         single(b, CMD_SRE);
         single(b + TSR, CMD_SRX);
-        act(b + TSR + TXSR - s, 0, 0, 10);
+        if (variant == 0) act(b + TSR + TXSR - s, 0, 0, 10);
+        else              refpb(b + TSR + TXSR - s, 2, 1);
         last = b + TSR + TXSR;
       end
 
@@ -929,8 +931,11 @@ module tb_ddr #(
 
       RULE_BANK_REFRESH: begin
         refpb(b, 0, 0);
-        if (variant == 0) single(b + 20, CMD_PREAB);
-        else              single(b + 20, CMD_REFAB);
+        case (variant)
+          0:       single(b + 20, CMD_PREAB);
+          1:       single(b + 20, CMD_REFAB);
+          default: single(b + 20, CMD_SRE);
+        endcase
         last = b + 20;
       end
 
@@ -1042,6 +1047,76 @@ module tb_ddr #(
   endtask
 
   // ==========================================================================
+  // Refresh lag in self-refresh
+  // ==========================================================================
+  function automatic void expect_debt(string name, int value, longint internal);
+    for (int bank = 0; bank < NUM_BANKS; bank++) begin
+      check(ddr.debt[bank] == value,
+            $sformatf("%s: bank %0d owes %0d, expected %0d", name, bank, ddr.debt[bank], value));
+      check(ddr.self_refresh_count[bank] == internal,
+            $sformatf("%s: bank %0d has %0d refreshes of its own, expected %0d", name, bank,
+                      ddr.self_refresh_count[bank], internal));
+    end
+  endfunction
+
+  // Boundaries fall at start + 1000 k. Every stay's expected debt counts the
+  // boundaries up to SRX and one refresh per full tREFI from SRE to SRX.
+  task automatic self_refresh_case();
+    longint start;
+
+    $display("-- refresh lag in self-refresh, tREFI %0d tCK", LAG_REFI);
+    restart(LAG_REFI);
+    ddr.set_timing(T_RFCAB, LAG_RFCAB);
+    snap();
+    ddr.set_expect_errors(1'b0);
+    start = base();
+    mrw(start, 8'h01, 8'h34);
+    run_to(start);
+    ddr.init_done();
+
+    // Stays planned ahead: a short one over boundary 1, exactly two tREFI,
+    // one tCK short of two tREFI, twelve tREFI from boundary 7, then short
+    // ones over boundaries 20 to 24.
+    single(start + 900, CMD_SRE);
+    single(start + 1100, CMD_SRX);
+    single(start + 1500, CMD_SRE);
+    single(start + 3500, CMD_SRX);
+    single(start + 4100, CMD_SRE);
+    single(start + 6099, CMD_SRX);
+    single(start + 7000, CMD_SRE);
+    single(start + 19000, CMD_SRX);
+    for (int k = 20; k < 25; k++) begin
+      single(start + 1000 * k - 100, CMD_SRE);
+      single(start + 1000 * k + 100, CMD_SRX);
+    end
+
+    run_to(start + 1400);
+    expect_debt("stay of 200 tCK over a boundary", 1, 0);
+    run_to(start + 3900);
+    expect_debt("stay of exactly two tREFI", 1, 2);
+    run_to(start + 6500);
+    expect_debt("stay one tCK short of two tREFI", 3, 3);
+    run_to(start + 19050);
+    expect_debt("stay of twelve tREFI", 4, 15);
+    for (int bank = 0; bank < NUM_BANKS; bank++) begin
+      check(ddr.max_debt[bank] == 4,
+            $sformatf("stay of twelve tREFI: bank %0d max_debt %0d, expected 4", bank, ddr.max_debt[bank]));
+    end
+    run_to(start + 23500);
+    expect_debt("four short stays over boundaries", LAG_LIMIT, 15);
+    expect_silent("self-refresh stays up to the limit");
+
+    // One more is a missed deadline for every bank
+    ddr.set_expect_errors(1'b1);
+    run_to(start + 24500);
+    expect_debt("fifth short stay", LAG_LIMIT + 1, 15);
+    expect_rule("fifth short stay over a boundary", RULE_REFRESH_LAG, NUM_BANKS);
+    planted += NUM_BANKS;
+    ddr.set_expect_errors(1'b0);
+    cases++;
+  endtask
+
+  // ==========================================================================
   // Reset in traffic
   // ==========================================================================
   task automatic reset_case();
@@ -1131,6 +1206,7 @@ module tb_ddr #(
     state_case(RULE_REFAB_OPEN, 1, 1);
     state_case(RULE_BANK_REFRESH, 0, 1);
     state_case(RULE_BANK_REFRESH, 1, 1);
+    state_case(RULE_BANK_REFRESH, 2, 1);
     for (int variant = 0; variant < 4; variant++) state_case(RULE_POWER_STATE, variant, 1);
     state_case(RULE_COLUMN_RATE, 0, 1);
     state_case(RULE_WRITE_DATA, 0, 1);
@@ -1138,10 +1214,11 @@ module tb_ddr #(
     state_case(RULE_WRITE_DATA, 2, 2);
 
     lag_case();
+    self_refresh_case();
     reset_case();
 
     // Summary
-    check(timing_cases == 84, $sformatf("%0d timing runs, expected 84", timing_cases));
+    check(timing_cases == 88, $sformatf("%0d timing runs, expected 88", timing_cases));
     check(ddr.error_count == planted,
           $sformatf("model counted %0d violations, %0d planted", ddr.error_count, planted));
     check(returns_checked > 0, "no read return was checked");
