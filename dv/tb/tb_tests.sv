@@ -995,10 +995,12 @@
     end
     if (!owed) fail("no bank owed two refreshes under reads, so entry was not tried with refreshes owed");
 
-    // Request under reads
+    // Request under reads, with refreshes at the PHY counted from its write
     $display("cycle %0d: self-refresh requested, device debt %0d to %0d", cycle, ddr_debt_low[0],
              ddr_debt_high[0]);
+    power_log(1'b1);
     reg_write(REG_REF_CTRL, ref_value | (32'(1) << REF_SR_REQ_BIT));
+    mark_refreshes();
     start   = cycle;
     entered = 1'b0;
     while (!entered && cycle - start < 40_000) begin
@@ -1011,14 +1013,13 @@
     end else begin
       $display("cycle %0d: every channel in self-refresh, %0d cycles after the request, %0d jobs completed",
                cycle, cycle - start, jobs_checked);
-      // Device debt runs ahead of a staggered ledger by at most one
-      foreach (sre_debt[c]) begin
-        $display("channel %0d: device debt at most %0d at entry", c, sre_debt[c]);
-        if (sre_debt[c] > int'(POSTPONE) - 2 + 1) begin
-          fail($sformatf("channel %0d entered self-refresh with a device debt of %0d, limit %0d less two",
-                         c, sre_debt[c], POSTPONE));
+      // Banks owing up to the limit less two enter without being paid down
+      for (int c = 0; c < NUM_CHANNELS; c++) begin
+        if (check_sr_entry(c, POSTPONE, REF_PER_BANK, start, "self-refresh entry") == 0) begin
+          fail($sformatf("channel %0d entered self-refresh with no bank owing 1 to %0d", c, POSTPONE - 2));
         end
       end
+      power_log(1'b0);
       wait_cycles(4 * timing_now[T_REFI] / 2);
     end
 

@@ -477,6 +477,7 @@ module tb_top
 
   `include "tb_env.sv"
   `include "tb_tests.sv"
+  `include "tb_tests_power.sv"
 
   // ==========================================================================
   // Cycle count and watchdog
@@ -522,6 +523,10 @@ module tb_top
       "self_refresh":     test_self_refresh();
       "refresh_ratio":    test_refresh_ratio();
       "refresh_rate":     test_refresh_rate();
+      "hist":             test_hist();
+      "power_down":       test_power_down();
+      "sr_owed":          test_sr_owed();
+      "sr_short":         test_sr_short();
       default:            $fatal(1, "unknown test %s", test_name);
     endcase
     finish_test();
