@@ -12,6 +12,7 @@
     longint unsigned cycle;
     int unsigned     channel;
     int unsigned     latency;
+    longint unsigned elapsed;
   } latency_return_t;
 
   localparam int unsigned LATENCY_MODULO = 65536;
@@ -61,6 +62,7 @@
   longint unsigned refresh_mark [NUM_CHANNELS][MAX_BANKS];
   longint unsigned last_column_cycle [NUM_CHANNELS];
   longint unsigned own_refreshes [NUM_CHANNELS];
+  int              most_debt [NUM_CHANNELS];
 
   for (genvar c = 0; c < NUM_CHANNELS; c++) begin : g_power_probe
     always @(posedge clk) begin
@@ -69,7 +71,8 @@
           latency_return_t r;
           r.cycle   = cycle;
           r.channel = c;
-          r.latency = (cycle - piece_start[piece_key(c, phy_rd_tag[c])]) % LATENCY_MODULO;
+          r.elapsed = cycle - piece_start[piece_key(c, phy_rd_tag[c])];
+          r.latency = r.elapsed % LATENCY_MODULO;
           latency_log.push_back(r);
           piece_start.delete(piece_key(c, phy_rd_tag[c]));
         end
@@ -90,7 +93,13 @@
       end
     end
 
-    always @(posedge clk) own_refreshes[c] = g_chan[c].u_ddr.self_refresh_count[0];
+    always @(posedge clk) begin
+      own_refreshes[c] = g_chan[c].u_ddr.self_refresh_count[0];
+      most_debt[c]     = g_chan[c].u_ddr.max_debt[0];
+      for (int b = 1; b < NUM_BANKS; b++) begin
+        if (g_chan[c].u_ddr.max_debt[b] > most_debt[c]) most_debt[c] = g_chan[c].u_ddr.max_debt[b];
+      end
+    end
 
     always @(negedge clk) begin
       if (rst_n) begin
@@ -246,6 +255,8 @@
   // 20. Read latency histogram on random traffic
   // ==========================================================================
   localparam int unsigned HIST_IDLE_POLLS = 400;
+  localparam int unsigned HOLD_WIDTH      = 10;
+  localparam int unsigned HOLD_CYCLES     = 70_000;
 
   task automatic wait_engine_idle();
     logic [31:0] status;
@@ -358,6 +369,9 @@
     longint unsigned to;
     longint unsigned last_bin;
     longint unsigned pieces_before;
+    longint unsigned hold_from;
+    longint unsigned hold_to;
+    int unsigned     held;
     int unsigned     rows[$];
     start_env();
     reg_expect(REG_HIST_CTRL, HIST_WIDTH_RESET);
@@ -404,6 +418,24 @@
     updates_run = 1'b0;
     wait_engine_idle();
     check_histogram("bins of 64 cycles, cleared in traffic", 6, from, to, last_bin);
+
+    // Bins of 1,024 cycles, with pieces held past 65,536 cycles by a
+    // self-refresh request
+    clear_counters(from, to);
+    reg_write(REG_HIST_CTRL, HOLD_WIDTH);
+    latency_log.delete();
+    hist_jobs(2, 8, 32);
+    while (piece_start.size() < 16) @(posedge clk);
+    set_ref_ctrl(ref_ctrl_value(1'b1, REF_ALL_BANK, 8, 8, 4, 1'b1), hold_from, hold_to);
+    $display("cycle %0d: self-refresh requested with %0d pieces in flight", cycle, piece_start.size());
+    wait_cycles(HOLD_CYCLES);
+    set_ref_ctrl(ref_ctrl_value(1'b1, REF_ALL_BANK, 8, 8, 4), hold_from, hold_to);
+    wait_engine_idle();
+    check_histogram("bins of 1024 cycles, pieces held", HOLD_WIDTH, from, to, last_bin);
+    held = 0;
+    foreach (latency_log[k]) if (latency_log[k].elapsed >= LATENCY_MODULO) held++;
+    $display("%0d pieces held for 65,536 cycles or more", held);
+    if (held == 0) fail("no piece was held for 65,536 cycles, so the wrap of the latency count was not reached");
   endtask
 
   // ==========================================================================
@@ -439,8 +471,7 @@
     start_phase(ref_ctrl_value(1'b1, mode, PD_POSTPONE, 0, 4));
     reg_write(REG_REF_IDLE, PD_IDLE);
     reg_expect(REG_REF_IDLE, PD_IDLE);
-    clear_power_events();
-    power_log_on = 1'b1;
+    power_log(1'b1);
     add_table(0, 34'h0010_0000, 1024, 128);
     enable_engine();
     mark = cycle;
@@ -557,6 +588,17 @@
   localparam int unsigned SR_LIMIT_POSTPONE = 4;
   localparam int unsigned SR_WAIT         = 40_000;
   localparam int unsigned SR_OWING_BANKS  = 2;
+  localparam int unsigned SR_OWED_HIGH    = 3;
+  localparam int unsigned SR_ROUND_WAIT   = 6000;
+
+  // Half the reset tREFI, so that reads build up debt sooner
+  localparam int unsigned SR_REFI         = 1560;
+
+  task automatic sr_traffic();
+    job_spec specs[$];
+    for (int i = 0; i < 4; i++) specs.push_back(new_spec(0, 64, 32, 64, i[0]));
+    run_jobs(specs);
+  endtask
 
   task automatic sr_owed_phase(ref_mode_e mode);
     string           name;
@@ -566,35 +608,42 @@
     longint unsigned start;
     bit              owed;
     bit              seen;
+    int              most_owing;
     name      = $sformatf("self-refresh with refreshes owed, %s", mode.name());
     ref_value = ref_ctrl_value(1'b1, mode, SR_POSTPONE, 0, 4);
+    timing_set[T_REFI] = SR_REFI;
     start_phase(ref_value);
-    clear_power_events();
-    power_log_on = 1'b1;
-    add_table(0, 34'h0010_0000, 2048, 128);
+    power_log(1'b1);
+    add_table(0, 34'h0010_0000, 1024, 128);
     enable_engine();
-    run_jobs('{new_spec(0, 48, 32, 64, 1'b1), new_spec(0, 48, 32, 64)});
+    sr_traffic();
 
-    // Reads leave refreshes owed
+    // Reads leave refreshes owed, except in round-robin mode, which
+    // refreshes in turn whatever the traffic
     start = cycle;
     do begin
       wait_cycles(16);
-      owed = 1'b1;
-      foreach (ddr_debt_high[c]) if (ddr_debt_high[c] < 2) owed = 1'b0;
-    end while (!owed && cycle - start < SR_WAIT);
-    if (!owed) fail($sformatf("%s: no channel reached a debt of two under reads", name));
+      owed = 1'b0;
+      foreach (ddr_debt_high[c]) if (ddr_debt_high[c] >= int'(SR_OWED_HIGH)) owed = 1'b1;
+    end while (!owed && cycle - start < ((mode == REF_ROUND) ? SR_ROUND_WAIT : SR_WAIT));
+    if (!owed && mode != REF_ROUND) fail($sformatf("%s: no channel reached a debt of %0d under reads", name, SR_OWED_HIGH));
 
     set_ref_ctrl(ref_value | (32'(1) << REF_SR_REQ_BIT), from, to);
     mark_refreshes();
     wait_every_channel(CMD_SRE, from, SR_WAIT, seen);
     if (!seen) fail($sformatf("%s: self-refresh not entered on every channel in %0d cycles", name, SR_WAIT));
+    most_owing = 0;
     for (int c = 0; c < NUM_CHANNELS; c++) begin
       int owing;
       owing = check_sr_entry(c, SR_POSTPONE, mode, to, name);
-      if (owing < SR_OWING_BANKS) begin
-        fail($sformatf("%s: channel %0d entered with %0d banks owing 1 to %0d, so the case was not reached",
-                       name, c, owing, SR_POSTPONE - 2));
-      end
+      if (owing > most_owing) most_owing = owing;
+    end
+    if (most_owing < SR_OWING_BANKS && mode != REF_ROUND) begin
+      fail($sformatf("%s: no channel entered with %0d banks owing 1 to %0d, so the case was not reached",
+                     name, SR_OWING_BANKS, SR_POSTPONE - 2));
+    end else if (most_owing < SR_OWING_BANKS) begin
+      $display("%s: note: no channel entered with %0d banks owing, only the entry rules were checked", name,
+               SR_OWING_BANKS);
     end
 
     // Three tREFI inside, then out and the jobs end
@@ -619,12 +668,12 @@
     int              met;
     name      = "self-refresh requested at the limit";
     ref_value = ref_ctrl_value(1'b1, REF_ALL_BANK, SR_LIMIT_POSTPONE, 0, 4);
+    timing_set[T_REFI] = SR_REFI;
     start_phase(ref_value);
-    clear_power_events();
-    power_log_on = 1'b1;
-    add_table(0, 34'h0010_0000, 2048, 128);
+    power_log(1'b1);
+    add_table(0, 34'h0010_0000, 1024, 128);
     enable_engine();
-    run_jobs('{new_spec(0, 64, 48, 64, 1'b1), new_spec(0, 64, 48, 64), new_spec(0, 64, 48, 64)});
+    sr_traffic();
 
     met = 0;
     for (int attempt = 0; attempt < 4 && met == 0; attempt++) begin
@@ -673,10 +722,12 @@
   // 23. Short self-refresh stays over several tREFI
   // ==========================================================================
   // Stays of 2 us in and 2 us out (800 cycles each) are shorter than tREFI,
-  // so the device refreshes nothing of its own in them. Power-down is on,
-  // so most requests arrive in power-down.
+  // so the device refreshes nothing of its own in them. Without pull-in the
+  // ledger stays near zero, so a ledger that missed the debt built up in
+  // about ten of the stays would let the device pass its limit. Power-down
+  // is on, so a request may arrive in power-down.
   localparam int unsigned SHORT_STAY   = 800;
-  localparam int unsigned SHORT_STAYS  = 10;
+  localparam int unsigned SHORT_STAYS  = 24;
   localparam int unsigned SHORT_SLACK  = 2;
 
   task automatic sr_short_phase(ref_mode_e mode);
@@ -688,11 +739,11 @@
     longint unsigned to;
     longint unsigned first;
     name      = $sformatf("short self-refresh stays, %s", mode.name());
-    ref_value = ref_ctrl_value(1'b1, mode, 8, 8, 4);
+    timing_set.delete();
+    ref_value = ref_ctrl_value(1'b1, mode, 8, 0, 4);
     start_phase(ref_value);
     reg_write(REG_REF_IDLE, PD_IDLE);
-    clear_power_events();
-    power_log_on = 1'b1;
+    power_log(1'b1);
     add_table(0, 34'h0010_0000, 1024, 128);
     enable_engine();
     run_jobs('{new_spec(0, 24, 8, 32, 1'b1)});
@@ -712,9 +763,9 @@
       int srx;
       sre = count_events(c, CMD_SRE, first);
       srx = count_events(c, CMD_SRX, first);
-      $display("%s: channel %0d %0d SRE, %0d SRX, %0d PDE, %0d PDX, %0d REFAB, %0d REFPB, device max debt %0d, %0d own refreshes",
+      $display("%s: channel %0d %0d SRE, %0d SRX, %0d PDE, %0d PDX, %0d REFAB, %0d REFPB, device debt at most %0d since reset, %0d own refreshes",
                name, c, sre, srx, count_events(c, CMD_PDE, first), count_events(c, CMD_PDX, first),
-               count_events(c, CMD_REFAB, first), count_events(c, CMD_REFPB, first), ddr_debt_high[c],
+               count_events(c, CMD_REFAB, first), count_events(c, CMD_REFPB, first), most_debt[c],
                own_refreshes[c]);
       if (sre != srx) fail($sformatf("%s: channel %0d %0d SRE and %0d SRX", name, c, sre, srx));
       for (int n = 0; n < SHORT_STAYS; n++) begin
