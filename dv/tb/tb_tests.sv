@@ -1000,7 +1000,6 @@
              ddr_debt_high[0]);
     power_log(1'b1);
     reg_write(REG_REF_CTRL, ref_value | (32'(1) << REF_SR_REQ_BIT));
-    mark_refreshes();
     start   = cycle;
     entered = 1'b0;
     while (!entered && cycle - start < 40_000) begin

@@ -48,7 +48,6 @@
     cmd_e            cmd;
     int              bank;
     int              debt [MAX_BANKS];
-    longint unsigned refreshes [MAX_BANKS];
     longint unsigned last_work;
     longint unsigned first_accept;
     bit              boundary_near;
@@ -58,8 +57,6 @@
 
   bit              power_log_on;
   power_event_t    power_events [NUM_CHANNELS][$];
-  longint unsigned bank_refreshes [NUM_CHANNELS][MAX_BANKS];
-  longint unsigned refresh_mark [NUM_CHANNELS][MAX_BANKS];
   longint unsigned last_column_cycle [NUM_CHANNELS];
   longint unsigned own_refreshes [NUM_CHANNELS];
   int              most_debt [NUM_CHANNELS];
@@ -124,16 +121,8 @@
               e.boundary_near = g_chan[c].u_ddr.lag_armed &&
                                 now - (g_chan[c].u_ddr.lag_boundary - longint'(timing_now[T_REFI])) <
                                 longint'(BOUNDARY_NEAR_TCK);
-              for (int b = 0; b < MAX_BANKS; b++) begin
-                e.debt[b]      = (b < NUM_BANKS) ? g_chan[c].u_ddr.debt[b] : 0;
-                e.refreshes[b] = bank_refreshes[c][b];
-              end
+              for (int b = 0; b < MAX_BANKS; b++) e.debt[b] = (b < NUM_BANKS) ? g_chan[c].u_ddr.debt[b] : 0;
               power_events[c].push_back(e);
-            end
-            if (command.cmd == CMD_REFAB) begin
-              for (int b = 0; b < NUM_BANKS; b++) bank_refreshes[c][b]++;
-            end else if (command.cmd == CMD_REFPB) begin
-              bank_refreshes[c][bank]++;
             end
             if (command.cmd == CMD_PDE) first_accept_since_pde[c] = 0;
           end
@@ -149,11 +138,6 @@
   function automatic void power_log(bit on);
     if (on) clear_power_events();
     power_log_on = on;
-  endfunction
-
-  // Refresh counts at the PHY from now on are counted against entry checks.
-  function automatic void mark_refreshes();
-    foreach (refresh_mark[c, b]) refresh_mark[c][b] = bank_refreshes[c][b];
   endfunction
 
   function automatic int debt_high(power_event_t e);
@@ -208,13 +192,19 @@
   // the device is ahead by one only just after a boundary. In per-bank modes
   // the section leaves open whether a bank's staggered accrual falls before
   // or after the boundary, so the device may be one ahead or one behind.
+  // Refreshes are counted from a few cycles after the request's write
+  // response, so one already on its way to the PHY is not held against it.
   // Returns the number of banks owing 1 to the limit minus two.
+  localparam int unsigned REQUEST_SETTLE = 4;
+
   function automatic int check_sr_entry(int unsigned channel, int unsigned postpone,
                                         ref_mode_e mode, longint unsigned from, string name);
     int            index;
     int            owing;
     int            ceiling;
     int            floor;
+    int            refab;
+    int            refreshed [MAX_BANKS];
     power_event_t  e;
     string         text;
     index = find_event(channel, CMD_SRE, from);
@@ -227,23 +217,28 @@
     ceiling = int'(postpone) - 2 + ((mode != REF_ALL_BANK || e.boundary_near) ? 1 : 0);
     floor   = int'(postpone) - 2 - ((mode != REF_ALL_BANK) ? 1 : 0);
     text    = "";
-    for (int b = 0; b < NUM_BANKS; b++) begin
-      longint unsigned refreshed;
-      int              refab;
-      refreshed = e.refreshes[b] - refresh_mark[channel][b];
-      refab     = 0;
-      for (int i = 0; i < power_events[channel].size(); i++) begin
-        if (i < index && power_events[channel][i].cycle >= from && power_events[channel][i].cmd == CMD_REFAB) refab++;
+    refab = 0;
+    foreach (refreshed[b]) refreshed[b] = 0;
+    for (int i = 0; i < index; i++) begin
+      if (power_events[channel][i].cycle >= from + REQUEST_SETTLE) begin
+        if (power_events[channel][i].cmd == CMD_REFAB) begin
+          refab++;
+          foreach (refreshed[b]) refreshed[b]++;
+        end else if (power_events[channel][i].cmd == CMD_REFPB) begin
+          refreshed[power_events[channel][i].bank]++;
+        end
       end
-      text = {text, $sformatf(" %0d/%0d", e.debt[b], refreshed)};
+    end
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      text = {text, $sformatf(" %0d/%0d", e.debt[b], refreshed[b])};
       if (e.debt[b] >= 1 && e.debt[b] <= int'(postpone) - 2) owing++;
       if (e.debt[b] > ceiling) begin
         fail($sformatf("%s: channel %0d bank %0d owes %0d at SRE in cycle %0d, at most %0d allowed",
                        name, channel, b, e.debt[b], e.cycle, ceiling));
       end
-      if (refreshed > 0 && (mode == REF_ALL_BANK || refab == 0) && e.debt[b] < floor) begin
+      if (refreshed[b] > 0 && (mode == REF_ALL_BANK || refab == 0) && e.debt[b] < floor) begin
         fail($sformatf("%s: channel %0d bank %0d had %0d refreshes after the request and owes %0d at SRE, below %0d",
-                       name, channel, b, refreshed, e.debt[b], floor));
+                       name, channel, b, refreshed[b], e.debt[b], floor));
       end
     end
     $display("%s: channel %0d SRE in cycle %0d, %0d cycles after the request, debt/refreshes per bank:%s",
@@ -629,7 +624,6 @@
     if (!owed && mode != REF_ROUND) fail($sformatf("%s: no channel reached a debt of %0d under reads", name, SR_OWED_HIGH));
 
     set_ref_ctrl(ref_value | (32'(1) << REF_SR_REQ_BIT), from, to);
-    mark_refreshes();
     wait_every_channel(CMD_SRE, from, SR_WAIT, seen);
     if (!seen) fail($sformatf("%s: self-refresh not entered on every channel in %0d cycles", name, SR_WAIT));
     most_owing = 0;
@@ -682,8 +676,7 @@
       while (ddr_debt_high[0] < int'(SR_LIMIT_POSTPONE) && cycle - start < 4 * timing_now[T_REFI]) @(posedge clk);
       set_ref_ctrl(ref_value | (32'(1) << REF_SR_REQ_BIT), from, to);
       foreach (at_limit[c]) at_limit[c] = ddr_debt_high[c];
-      mark_refreshes();
-      wait_every_channel(CMD_SRE, from, SR_WAIT, seen);
+        wait_every_channel(CMD_SRE, from, SR_WAIT, seen);
       if (!seen) fail($sformatf("%s: self-refresh not entered on every channel in %0d cycles", name, SR_WAIT));
       for (int c = 0; c < NUM_CHANNELS; c++) begin
         int first_refresh;
@@ -780,11 +773,18 @@
       for (int i = 0; i < power_events[c].size(); i++) begin
         if (power_events[c][i].cmd == CMD_SRE && power_events[c][i].cycle >= first) begin
           bit in_window;
+          int after;
           in_window = 1'b0;
+          after     = -1;
           for (int n = 0; n < SHORT_STAYS; n++) begin
             if (power_events[c][i].cycle >= set_from[n] && power_events[c][i].cycle <= clear_to[n] + SHORT_SLACK) in_window = 1'b1;
+            if (power_events[c][i].cycle > clear_to[n]) after = n;
           end
-          if (!in_window) fail($sformatf("%s: channel %0d SRE in cycle %0d with no request", name, c, power_events[c][i].cycle));
+          if (!in_window) begin
+            fail($sformatf("%s: channel %0d SRE in cycle %0d with no request, %0d cycles after request %0d was cleared",
+                           name, c, power_events[c][i].cycle,
+                           (after >= 0) ? power_events[c][i].cycle - clear_to[after] : 0, after));
+          end
         end
       end
     end
