@@ -351,10 +351,16 @@
     to = cycle;
   endtask
 
+  // Rows from UPDATE_FIRST of table 0 up are left to the row updates.
+  localparam int unsigned UPDATE_FIRST = 1536;
+
   task automatic hist_jobs(int unsigned count, int unsigned min_len, int unsigned max_len);
-    job_spec specs[$];
+    job_spec     specs[$];
+    int unsigned pool[$];
+    for (int r = 0; r < UPDATE_FIRST; r++) pool.push_back(r);
     for (int i = 0; i < count; i++) begin
       specs.push_back(new_spec(i % 3, $urandom_range(24, 8), min_len, max_len, i[0]));
+      if (i % 3 == 0) specs[i].row_pool = pool;
     end
     run_jobs(specs);
   endtask
@@ -364,9 +370,6 @@
     longint unsigned to;
     longint unsigned last_bin;
     longint unsigned pieces_before;
-    longint unsigned hold_from;
-    longint unsigned hold_to;
-    int unsigned     held;
     int unsigned     rows[$];
     start_env();
     reg_expect(REG_HIST_CTRL, HIST_WIDTH_RESET);
@@ -400,7 +403,7 @@
     // Bins of 64 cycles under row updates, cleared while pieces are in flight
     reg_write(REG_HIST_CTRL, 6);
     reg_expect(REG_HIST_CTRL, 6);
-    for (int r = 1536; r < 2048; r++) rows.push_back(r);
+    for (int r = UPDATE_FIRST; r < 2048; r++) rows.push_back(r);
     updates_run = 1'b1;
     fork
       row_updates(tables[0], rows, 30);
@@ -413,9 +416,26 @@
     updates_run = 1'b0;
     wait_engine_idle();
     check_histogram("bins of 64 cycles, cleared in traffic", 6, from, to, last_bin);
+  endtask
 
-    // Bins of 1,024 cycles, with pieces held past 65,536 cycles by a
-    // self-refresh request
+  // ==========================================================================
+  // 21. Latency count past 65,536 cycles
+  // ==========================================================================
+  // Bins of 1,024 cycles, with pieces held past 65,536 cycles by a
+  // self-refresh request that stays set
+  task automatic test_hist_wrap();
+    longint unsigned from;
+    longint unsigned to;
+    longint unsigned last_bin;
+    longint unsigned hold_from;
+    longint unsigned hold_to;
+    int unsigned     held;
+    start_env();
+    add_table(0, 34'h0010_0000, 2048, 128);
+    add_table(1, 34'h0040_0000, 1024, 256, 6);
+    add_table(2, 34'h0080_0000, 512, 512);
+    start_monitor();
+    enable_engine();
     clear_counters(from, to);
     reg_write(REG_HIST_CTRL, HOLD_WIDTH);
     latency_log.delete();
@@ -434,7 +454,7 @@
   endtask
 
   // ==========================================================================
-  // 21. Power-down entry, exit on work and exit for refresh
+  // 22. Power-down entry, exit on work and exit for refresh
   // ==========================================================================
   localparam int unsigned PD_IDLE         = 200;
   localparam int unsigned PD_POSTPONE     = 4;
@@ -577,7 +597,7 @@
   endtask
 
   // ==========================================================================
-  // 22. Self-refresh entry with banks owing, and at the limit
+  // 23. Self-refresh entry with banks owing, and at the limit
   // ==========================================================================
   localparam int unsigned SR_POSTPONE     = 8;
   localparam int unsigned SR_LIMIT_POSTPONE = 4;
@@ -712,7 +732,7 @@
   endtask
 
   // ==========================================================================
-  // 23. Short self-refresh stays over several tREFI
+  // 24. Short self-refresh stays over several tREFI
   // ==========================================================================
   // Stays of 2 us in and 2 us out (800 cycles each) are shorter than tREFI,
   // so the device refreshes nothing of its own in them. Without pull-in the

@@ -524,6 +524,7 @@ module tb_top
       "refresh_ratio":    test_refresh_ratio();
       "refresh_rate":     test_refresh_rate();
       "hist":             test_hist();
+      "hist_wrap":        test_hist_wrap();
       "power_down":       test_power_down();
       "sr_owed":          test_sr_owed();
       "sr_short":         test_sr_short();

@@ -10,6 +10,14 @@ top_hist_4ch_ARGS  := +TEST=hist -G NUM_CHANNELS=4
 top_hist_4ch_SEED  := 41
 top_hist_4ch_RANDSTATE := evn_top
 
+TESTS += top_hist_wrap_4ch
+top_hist_wrap_4ch_FILES := dv/tb/top.f
+top_hist_wrap_4ch_TOP   := tb_top
+top_hist_wrap_4ch_C     := dv/model/evn_model.c
+top_hist_wrap_4ch_ARGS  := +TEST=hist_wrap -G NUM_CHANNELS=4
+top_hist_wrap_4ch_SEED  := 45
+top_hist_wrap_4ch_RANDSTATE := evn_top
+
 TESTS += top_power_down_4ch
 top_power_down_4ch_FILES := dv/tb/top.f
 top_power_down_4ch_TOP   := tb_top
