@@ -464,28 +464,28 @@
   localparam int unsigned PD_REFRESH_EXITS = 2;
 
   // Every PDE follows the idle time after the channel's last work.
-  function automatic void check_pde_idle(string name);
+  function automatic void check_pde_idle(string name, int unsigned idle);
     for (int c = 0; c < NUM_CHANNELS; c++) begin
       for (int i = 0; i < power_events[c].size(); i++) begin
         power_event_t e;
         e = power_events[c][i];
-        if (e.cmd == CMD_PDE && e.cycle + PD_EDGE_SLACK < e.last_work + PD_IDLE) begin
+        if (e.cmd == CMD_PDE && e.cycle + PD_EDGE_SLACK < e.last_work + idle) begin
           fail($sformatf("%s: channel %0d PDE in cycle %0d, %0d cycles after its last work, idle time %0d",
-                         name, c, e.cycle, e.cycle - e.last_work, PD_IDLE));
+                         name, c, e.cycle, e.cycle - e.last_work, idle));
         end
       end
     end
   endfunction
 
-  task automatic power_down_phase(ref_mode_e mode);
+  task automatic power_down_phase(ref_mode_e mode, int unsigned idle);
     string           name;
     longint unsigned mark;
     job_spec         late;
     int              low_exit;
-    name = $sformatf("power-down, %s", mode.name());
+    name = $sformatf("power-down, %s, idle time %0d", mode.name(), idle);
     start_phase(ref_ctrl_value(1'b1, mode, PD_POSTPONE, 0, 4));
-    reg_write(REG_REF_IDLE, PD_IDLE);
-    reg_expect(REG_REF_IDLE, PD_IDLE);
+    reg_write(REG_REF_IDLE, idle);
+    reg_expect(REG_REF_IDLE, idle);
     power_log(1'b1);
     add_table(0, 34'h0010_0000, 1024, 128);
     enable_engine();
@@ -494,19 +494,19 @@
     wait_jobs();
 
     // Entry after the idle time that follows the job's last work
-    wait_cycles(PD_IDLE + PD_ENTRY_SLACK);
+    wait_cycles(idle + PD_ENTRY_SLACK);
     for (int c = 0; c < NUM_CHANNELS; c++) begin
       int           last;
       power_event_t e;
       last = power_events[c].size() - 1;
       if (last < 0 || power_events[c][last].cmd != CMD_PDE || power_events[c][last].last_work < mark) begin
         fail($sformatf("%s: channel %0d not in power-down %0d cycles after its jobs", name, c,
-                       PD_IDLE + PD_ENTRY_SLACK));
+                       idle + PD_ENTRY_SLACK));
       end else begin
         e = power_events[c][last];
         $display("%s: channel %0d PDE in cycle %0d, %0d cycles after its last work", name, c, e.cycle,
                  e.cycle - e.last_work);
-        if (e.cycle > e.last_work + PD_IDLE + PD_ENTRY_SLACK) begin
+        if (e.cycle > e.last_work + idle + PD_ENTRY_SLACK) begin
           fail($sformatf("%s: channel %0d PDE %0d cycles after its last work", name, c, e.cycle - e.last_work));
         end
       end
@@ -560,7 +560,7 @@
       end while (!enough && cycle - start < (PD_POSTPONE + 2) * timing_now[T_REFI] / 2);
       if (!enough) fail($sformatf("%s: no exit for refresh %0d within %0d cycles", name, n + 1, cycle - start));
     end
-    wait_cycles(PD_IDLE + PD_ENTRY_SLACK);
+    wait_cycles(idle + PD_ENTRY_SLACK);
     for (int c = 0; c < NUM_CHANNELS; c++) begin
       int exits;
       exits = 0;
@@ -585,15 +585,15 @@
       end
       if (exits < PD_REFRESH_EXITS) fail($sformatf("%s: channel %0d left power-down %0d times when idle", name, c, exits));
     end
-    check_pde_idle(name);
+    check_pde_idle(name, idle);
     compare_refresh_counters();
     power_log_on = 1'b0;
   endtask
 
   task automatic test_power_down();
-    power_down_phase(REF_ALL_BANK);
-    power_down_phase(REF_PER_BANK);
-    power_down_phase(REF_ROUND);
+    power_down_phase(REF_ALL_BANK, PD_IDLE);
+    power_down_phase(REF_PER_BANK, 3 * PD_IDLE);
+    power_down_phase(REF_ROUND, 2 * PD_IDLE);
   endtask
 
   // ==========================================================================
