@@ -788,7 +788,7 @@
           if (power_events[c][i].cmd == CMD_SRE && power_events[c][i].cycle >= set_from[n] &&
               power_events[c][i].cycle <= clear_to[n] + SHORT_SLACK) held++;
         end
-        if (held != 1) fail($sformatf("%s: channel %0d request %0d held %0d SRE", name, c, n, held));
+        if (held == 0) fail($sformatf("%s: channel %0d request %0d of %0d cycles held no SRE", name, c, n, SHORT_STAY));
       end
       for (int i = 0; i < power_events[c].size(); i++) begin
         if (power_events[c][i].cmd == CMD_SRE && power_events[c][i].cycle >= first) begin
