@@ -60,6 +60,7 @@
   longint unsigned last_column_cycle [NUM_CHANNELS];
   longint unsigned own_refreshes [NUM_CHANNELS];
   int              most_debt [NUM_CHANNELS];
+  int              bank_debt [NUM_CHANNELS][MAX_BANKS];
 
   for (genvar c = 0; c < NUM_CHANNELS; c++) begin : g_power_probe
     always @(posedge clk) begin
@@ -93,6 +94,7 @@
     always @(posedge clk) begin
       own_refreshes[c] = g_chan[c].u_ddr.self_refresh_count[0];
       most_debt[c]     = g_chan[c].u_ddr.max_debt[0];
+      for (int b = 0; b < NUM_BANKS; b++) bank_debt[c][b] = g_chan[c].u_ddr.debt[b];
       for (int b = 1; b < NUM_BANKS; b++) begin
         if (g_chan[c].u_ddr.max_debt[b] > most_debt[c]) most_debt[c] = g_chan[c].u_ddr.max_debt[b];
       end
@@ -669,10 +671,11 @@
     power_log_on = 1'b0;
   endtask
 
-  // All-bank mode under reads holds the ledger at the limit minus one, so
-  // every boundary forces a REFAB. A request written as the device's debt
-  // reaches the limit meets that forced refresh.
-  task automatic sr_limit_phase();
+  // Under reads without pull-in the ledger climbs to the limit, so a
+  // boundary forces refreshes. A request written as the device's debt
+  // reaches the limit meets a forced refresh, and every bank at the limit
+  // must be refreshed before SRE.
+  task automatic sr_limit_phase(ref_mode_e mode, int unsigned postpone);
     string           name;
     logic [31:0]     ref_value;
     longint unsigned from;
@@ -680,8 +683,8 @@
     longint unsigned start;
     bit              seen;
     int              met;
-    name      = "self-refresh requested at the limit";
-    ref_value = ref_ctrl_value(1'b1, REF_ALL_BANK, SR_LIMIT_POSTPONE, 0, 4);
+    name      = $sformatf("self-refresh requested at the limit of %0d, %s", postpone, mode.name());
+    ref_value = ref_ctrl_value(1'b1, mode, postpone, 0, 4);
     timing_set[T_REFI] = SR_REFI;
     start_phase(ref_value);
     power_log(1'b1);
@@ -691,27 +694,37 @@
 
     met = 0;
     for (int attempt = 0; attempt < 4 && met == 0; attempt++) begin
-      int at_limit [NUM_CHANNELS];
+      int at_request [NUM_CHANNELS][MAX_BANKS];
       start = cycle;
-      while (ddr_debt_high[0] < int'(SR_LIMIT_POSTPONE) && cycle - start < 4 * timing_now[T_REFI]) @(posedge clk);
+      while (ddr_debt_high[0] < int'(postpone) && cycle - start < 4 * timing_now[T_REFI]) @(posedge clk);
       set_ref_ctrl(ref_value | (32'(1) << REF_SR_REQ_BIT), from, to);
-      foreach (at_limit[c]) at_limit[c] = ddr_debt_high[c];
-        wait_every_channel(CMD_SRE, from, SR_WAIT, seen);
+      foreach (at_request[c, b]) at_request[c][b] = bank_debt[c][b];
+      wait_every_channel(CMD_SRE, from, SR_WAIT, seen);
       if (!seen) fail($sformatf("%s: self-refresh not entered on every channel in %0d cycles", name, SR_WAIT));
       for (int c = 0; c < NUM_CHANNELS; c++) begin
-        int first_refresh;
         int sre;
-        void'(check_sr_entry(c, SR_LIMIT_POSTPONE, REF_ALL_BANK, to, name));
-        $display("%s: attempt %0d, channel %0d owed %0d when the request was written", name, attempt, c,
-                 at_limit[c]);
-        if (at_limit[c] >= int'(SR_LIMIT_POSTPONE)) begin
-          met++;
-          first_refresh = find_event(c, CMD_REFAB, to);
-          sre           = find_event(c, CMD_SRE, to);
-          if (first_refresh < 0 || first_refresh > sre) begin
-            fail($sformatf("%s: channel %0d owed the limit at the request and entered with no REFAB first", name, c));
+        int limit_banks;
+        void'(check_sr_entry(c, postpone, mode, to, name));
+        sre         = find_event(c, CMD_SRE, to);
+        limit_banks = 0;
+        for (int b = 0; b < NUM_BANKS; b++) begin
+          bit refreshed;
+          if (at_request[c][b] < int'(postpone)) continue;
+          limit_banks++;
+          refreshed = 1'b0;
+          for (int i = 0; i < sre && i < power_events[c].size(); i++) begin
+            if (power_events[c][i].cycle >= to &&
+                (power_events[c][i].cmd == CMD_REFAB ||
+                 (power_events[c][i].cmd == CMD_REFPB && power_events[c][i].bank == b))) refreshed = 1'b1;
+          end
+          if (!refreshed) begin
+            fail($sformatf("%s: channel %0d bank %0d owed %0d at the request and had no refresh before SRE",
+                           name, c, b, at_request[c][b]));
           end
         end
+        $display("%s: attempt %0d, channel %0d had %0d banks at the limit when the request was written", name,
+                 attempt, c, limit_banks);
+        if (limit_banks > 0) met++;
       end
       wait_cycles(timing_now[T_REFI] / 2);
       set_ref_ctrl(ref_value, from, to);
@@ -728,7 +741,8 @@
     sr_owed_phase(REF_PER_BANK);
     sr_owed_phase(REF_ROUND);
     sr_owed_phase(REF_ALL_BANK);
-    sr_limit_phase();
+    sr_limit_phase(REF_ALL_BANK, SR_LIMIT_POSTPONE);
+    sr_limit_phase(REF_PER_BANK, SR_LIMIT_POSTPONE / 2);
   endtask
 
   // ==========================================================================
