@@ -674,7 +674,10 @@
   // Under reads without pull-in the ledger climbs to the limit, so a
   // boundary forces refreshes. A request written as the device's debt
   // reaches the limit meets a forced refresh, and every bank at the limit
-  // must be refreshed before SRE.
+  // must be refreshed before SRE. Per-bank modes are not run here, because
+  // there the device's debt may be one behind the staggered ledger, and
+  // per-bank refresh of idle banks keeps the device below the limit under
+  // this traffic.
   task automatic sr_limit_phase(ref_mode_e mode, int unsigned postpone);
     string           name;
     logic [31:0]     ref_value;
@@ -742,7 +745,6 @@
     sr_owed_phase(REF_ROUND);
     sr_owed_phase(REF_ALL_BANK);
     sr_limit_phase(REF_ALL_BANK, SR_LIMIT_POSTPONE);
-    sr_limit_phase(REF_PER_BANK, SR_LIMIT_POSTPONE / 2);
   endtask
 
   // ==========================================================================
