@@ -478,6 +478,7 @@ module tb_top
   `include "tb_env.sv"
   `include "tb_tests.sv"
   `include "tb_tests_power.sv"
+  `include "tb_tests_random.sv"
 
   // ==========================================================================
   // Cycle count and watchdog
@@ -528,6 +529,8 @@ module tb_top
       "power_down":       test_power_down();
       "sr_owed":          test_sr_owed();
       "sr_short":         test_sr_short();
+      "reset_all":        test_reset_all();
+      "random":           test_random();
       default:            $fatal(1, "unknown test %s", test_name);
     endcase
     finish_test();
