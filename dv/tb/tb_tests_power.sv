@@ -207,6 +207,8 @@
     int            floor;
     int            refab;
     int            refreshed [MAX_BANKS];
+    int            refresh_debt [MAX_BANKS];
+    longint        refresh_at [MAX_BANKS];
     power_event_t  e;
     string         text;
     index = find_event(channel, CMD_SRE, from);
@@ -220,7 +222,11 @@
     floor   = int'(postpone) - 2 - ((mode != REF_ALL_BANK) ? 1 : 0);
     text    = "";
     refab = 0;
-    foreach (refreshed[b]) refreshed[b] = 0;
+    foreach (refreshed[b]) begin
+      refreshed[b]    = 0;
+      refresh_debt[b] = 0;
+      refresh_at[b]   = 0;
+    end
     for (int i = 0; i < index; i++) begin
       if (power_events[channel][i].cycle >= from + REQUEST_SETTLE) begin
         if (power_events[channel][i].cmd == CMD_REFAB) begin
@@ -228,6 +234,8 @@
           foreach (refreshed[b]) refreshed[b]++;
         end else if (power_events[channel][i].cmd == CMD_REFPB) begin
           refreshed[power_events[channel][i].bank]++;
+          refresh_debt[power_events[channel][i].bank] = power_events[channel][i].debt[power_events[channel][i].bank];
+          refresh_at[power_events[channel][i].bank]   = power_events[channel][i].cycle;
         end
       end
     end
@@ -239,8 +247,9 @@
                        name, channel, b, e.debt[b], e.cycle, ceiling));
       end
       if (refreshed[b] > 0 && (mode == REF_ALL_BANK || refab == 0) && e.debt[b] < floor) begin
-        fail($sformatf("%s: channel %0d bank %0d had %0d refreshes after the request and owes %0d at SRE, below %0d",
-                       name, channel, b, refreshed[b], e.debt[b], floor));
+        fail($sformatf("%s: channel %0d bank %0d had %0d refreshes after the request and owes %0d at SRE, below %0d (last REFPB in cycle %0d, %0d after the write response, device owing %0d before it)",
+                       name, channel, b, refreshed[b], e.debt[b], floor, refresh_at[b], refresh_at[b] - from,
+                       refresh_debt[b]));
       end
     end
     $display("%s: channel %0d SRE in cycle %0d, %0d cycles after the request, debt/refreshes per bank:%s",
