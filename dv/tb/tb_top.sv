@@ -479,6 +479,7 @@ module tb_top
   `include "tb_tests.sv"
   `include "tb_tests_power.sv"
   `include "tb_tests_random.sv"
+  `include "tb_tests_perf.sv"
 
   // ==========================================================================
   // Cycle count and watchdog
@@ -531,6 +532,7 @@ module tb_top
       "sr_short":         test_sr_short();
       "reset_all":        test_reset_all();
       "random":           test_random();
+      "perf":             test_perf();
       default:            $fatal(1, "unknown test %s", test_name);
     endcase
     finish_test();
