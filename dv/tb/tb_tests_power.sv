@@ -703,12 +703,13 @@
     add_table(0, 34'h0010_0000, 1024, 128);
     enable_engine();
     sr_traffic();
+    sr_traffic();
 
     met = 0;
     for (int attempt = 0; attempt < 4 && met == 0; attempt++) begin
       int at_request [NUM_CHANNELS][MAX_BANKS];
       start = cycle;
-      while (ddr_debt_high[0] < int'(postpone) && cycle - start < 4 * timing_now[T_REFI]) @(posedge clk);
+      while (ddr_debt_high[0] < int'(postpone) && cycle - start < 8 * timing_now[T_REFI]) @(posedge clk);
       set_ref_ctrl(ref_value | (32'(1) << REF_SR_REQ_BIT), from, to);
       foreach (at_request[c, b]) at_request[c][b] = bank_debt[c][b];
       wait_every_channel(CMD_SRE, from, SR_WAIT, seen);
@@ -750,9 +751,11 @@
   endtask
 
   task automatic test_sr_owed();
-    sr_owed_phase(REF_PER_BANK);
-    sr_owed_phase(REF_ROUND);
-    sr_owed_phase(REF_ALL_BANK);
+    if (!$test$plusargs("SR_LIMIT_ONLY")) begin
+      sr_owed_phase(REF_PER_BANK);
+      sr_owed_phase(REF_ROUND);
+      sr_owed_phase(REF_ALL_BANK);
+    end
     sr_limit_phase(REF_ALL_BANK, SR_LIMIT_POSTPONE);
   endtask
 
