@@ -483,6 +483,7 @@ module tb_top
 
   `include "tb_env.sv"
   `include "tb_tests.sv"
+  `include "tb_tests_power.sv"
   `include "tb_tests_random.sv"
   `include "tb_tests_perf.sv"
 
@@ -530,6 +531,11 @@ module tb_top
       "self_refresh":     test_self_refresh();
       "refresh_ratio":    test_refresh_ratio();
       "refresh_rate":     test_refresh_rate();
+      "hist":             test_hist();
+      "hist_wrap":        test_hist_wrap();
+      "power_down":       test_power_down();
+      "sr_owed":          test_sr_owed();
+      "sr_short":         test_sr_short();
       "reset_all":        test_reset_all();
       "random":           test_random();
       "perf":             test_perf();
