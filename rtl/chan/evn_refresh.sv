@@ -347,9 +347,10 @@ module evn_refresh
                       && (idle_r >= i_cfg.pd_idle);
 
   // A sequence that was not forced gives way to new work until its PRE or
-  // PREAB has gone out, and also to any bank that has become forced. A
-  // refresh ahead of self-refresh gives way only when the request goes away
-  // or another bank becomes forced.
+  // PREAB has gone out, and also to any bank that has become forced. It gives
+  // way to a self-refresh request even after its PRE, because entry closes
+  // every bank anyway. A refresh ahead of self-refresh gives way only when
+  // the request goes away or another bank becomes forced.
   always_comb begin
     abort = 1'b0;
     if (!closing_r) begin
@@ -362,6 +363,9 @@ module evn_refresh
       if (kind_r inside {KIND_DUE, KIND_PULL} && any_forced) begin
         abort = 1'b1;
       end
+    end
+    if (kind_r inside {KIND_DUE, KIND_PULL, KIND_ROUND} && self_go_r) begin
+      abort = 1'b1;
     end
     if (kind_r == KIND_SELF && (!want_self || (work && !i_cfg.sr_request))) begin
       abort = 1'b1;
