@@ -54,8 +54,13 @@ module evn_cmdarb_timers
     return (a > b) ? a : b;
   endfunction
 
-  function automatic logic reached(input cnt_t value, input int slot);
-    return (slot == 0) ? (value == '0) : (value <= cnt_t'(1));
+  // Reached in slot 0 and slot 1, of a counter and of its stepped value
+  function automatic logic [1:0] reach_of(input cnt_t value);
+    return {value <= cnt_t'(1), value == '0};
+  endfunction
+
+  function automatic logic [1:0] stepped_reach(input cnt_t value);
+    return {value <= cnt_t'(3), value <= cnt_t'(2)};
   endfunction
 
   // ==========================================================================
@@ -146,64 +151,87 @@ module evn_cmdarb_timers
   // A counter takes at most one new limit per cycle, because two commands
   // never share a bank, a bank group column slot or a rank timer in one
   // cycle (all-bank and power commands go alone, and of two activates the
-  // later one sets the larger limit). Each limit is therefore compared with
-  // the stepped register alone, which keeps the compares off the grant path.
+  // later one sets the larger limit). The bank and bank-group counters keep
+  // the new limit in a register of its own and take the larger of the two
+  // in the next cycle, so the issued commands only select a limit and no
+  // compare follows them.
   cnt_t [NUM_BANKS-1:0] act_wait_r;
-  cnt_t [NUM_BANKS-1:0] act_wait_nxt;
+  cnt_t [NUM_BANKS-1:0] act_limit_r;
+  cnt_t [NUM_BANKS-1:0] act_limit_nxt;
+  cnt_t [NUM_BANKS-1:0] act_now;
   cnt_t [NUM_BANKS-1:0] col_wait_r;
-  cnt_t [NUM_BANKS-1:0] col_wait_nxt;
+  cnt_t [NUM_BANKS-1:0] col_limit_r;
+  cnt_t [NUM_BANKS-1:0] col_limit_nxt;
+  cnt_t [NUM_BANKS-1:0] col_now;
   cnt_t [NUM_BANKS-1:0] pre_wait_r;
-  cnt_t [NUM_BANKS-1:0] pre_wait_nxt;
+  cnt_t [NUM_BANKS-1:0] pre_limit_r;
+  cnt_t [NUM_BANKS-1:0] pre_limit_nxt;
+  cnt_t [NUM_BANKS-1:0] pre_now;
+  cnt_t [NUM_BANKS-1:0] ap_base;
+  cnt_t [1:0][NUM_BANKS-1:0] rd_ap_limit;
+  cnt_t [1:0][NUM_BANKS-1:0] wr_ap_limit;
   logic [NUM_BANKS-1:0] open_r;
   logic [NUM_BANKS-1:0] open_nxt;
 
+  // Counter values of this cycle, and the auto-precharge limits
   always_comb begin
     for (int b = 0; b < NUM_BANKS; b++) begin
-      cnt_t ap_base;
-      act_wait_nxt[b] = step(act_wait_r[b]);
-      col_wait_nxt[b] = step(col_wait_r[b]);
-      pre_wait_nxt[b] = step(pre_wait_r[b]);
-      open_nxt[b]     = open_r[b];
+      act_now[b] = maxc(act_wait_r[b], act_limit_r[b]);
+      col_now[b] = maxc(col_wait_r[b], col_limit_r[b]);
+      pre_now[b] = maxc(pre_wait_r[b], pre_limit_r[b]);
 
       // Auto-precharge starts once every earlier PRE limit of the bank is met.
-      ap_base = step(pre_wait_r[b]) + trp_r;
+      ap_base[b] = step(pre_now[b]) + trp_r;
+      for (int s = 0; s < 2; s++) begin
+        rd_ap_limit[s][b] = maxc(rd_ap_span_r[s], ap_base[b]);
+        wr_ap_limit[s][b] = maxc(wr_ap_span_r[s], ap_base[b]);
+      end
+    end
+  end
+
+  always_comb begin
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      act_limit_nxt[b] = '0;
+      col_limit_nxt[b] = '0;
+      pre_limit_nxt[b] = '0;
+      open_nxt[b]      = open_r[b];
 
       for (int s = 0; s < 2; s++) begin
         if (slot_bank[s] == BANK_IDX_W'(b)) begin
           if (slot_act[s]) begin
-            act_wait_nxt[b] = maxc(step(act_wait_r[b]), span_r[s][T_RC]);
-            col_wait_nxt[b] = maxc(step(col_wait_r[b]), span_r[s][T_RCD]);
-            pre_wait_nxt[b] = maxc(step(pre_wait_r[b]), span_r[s][T_RAS]);
-            open_nxt[b]     = 1'b1;
+            act_limit_nxt[b] = span_r[s][T_RC];
+            col_limit_nxt[b] = span_r[s][T_RCD];
+            pre_limit_nxt[b] = span_r[s][T_RAS];
+            open_nxt[b]      = 1'b1;
           end
           if (slot_pre[s]) begin
-            act_wait_nxt[b] = maxc(step(act_wait_r[b]), span_r[s][T_RP]);
-            open_nxt[b]     = 1'b0;
+            act_limit_nxt[b] = span_r[s][T_RP];
+            open_nxt[b]      = 1'b0;
           end
           if (slot_rd[s]) begin
-            pre_wait_nxt[b] = maxc(step(pre_wait_r[b]), span_r[s][T_RTP]);
+            pre_limit_nxt[b] = span_r[s][T_RTP];
             if (i_issue[s].ap) begin
-              act_wait_nxt[b] = maxc(step(act_wait_r[b]), maxc(rd_ap_span_r[s], ap_base));
-              open_nxt[b]     = 1'b0;
+              act_limit_nxt[b] = rd_ap_limit[s][b];
+              open_nxt[b]      = 1'b0;
             end
           end
           if (slot_wr[s]) begin
-            pre_wait_nxt[b] = maxc(step(pre_wait_r[b]), span_r[s][T_WR]);
+            pre_limit_nxt[b] = span_r[s][T_WR];
             if (i_issue[s].ap) begin
-              act_wait_nxt[b] = maxc(step(act_wait_r[b]), maxc(wr_ap_span_r[s], ap_base));
-              open_nxt[b]     = 1'b0;
+              act_limit_nxt[b] = wr_ap_limit[s][b];
+              open_nxt[b]      = 1'b0;
             end
           end
           if (slot_refpb[s]) begin
-            act_wait_nxt[b] = maxc(step(act_wait_r[b]), span_r[s][T_RFCPB]);
+            act_limit_nxt[b] = span_r[s][T_RFCPB];
           end
         end
         if (slot_preab[s]) begin
-          act_wait_nxt[b] = maxc(step(act_wait_r[b]), span_r[s][T_RPAB]);
-          open_nxt[b]     = 1'b0;
+          act_limit_nxt[b] = span_r[s][T_RPAB];
+          open_nxt[b]      = 1'b0;
         end
         if (slot_refab[s]) begin
-          act_wait_nxt[b] = maxc(step(act_wait_r[b]), span_r[s][T_RFCAB]);
+          act_limit_nxt[b] = span_r[s][T_RFCAB];
         end
         if (slot_reset[s]) begin
           open_nxt[b] = 1'b0;
@@ -216,25 +244,24 @@ module evn_cmdarb_timers
   // Per-bank-group column timers
   // ==========================================================================
   cnt_t [NUM_BANK_GROUPS-1:0] rd_wait_r;
-  cnt_t [NUM_BANK_GROUPS-1:0] rd_wait_nxt;
+  cnt_t [NUM_BANK_GROUPS-1:0] rd_limit_r;
+  cnt_t [NUM_BANK_GROUPS-1:0] rd_limit_nxt;
   cnt_t [NUM_BANK_GROUPS-1:0] wr_wait_r;
-  cnt_t [NUM_BANK_GROUPS-1:0] wr_wait_nxt;
+  cnt_t [NUM_BANK_GROUPS-1:0] wr_limit_r;
+  cnt_t [NUM_BANK_GROUPS-1:0] wr_limit_nxt;
 
   always_comb begin
     for (int g = 0; g < NUM_BANK_GROUPS; g++) begin
-      rd_wait_nxt[g] = step(rd_wait_r[g]);
-      wr_wait_nxt[g] = step(wr_wait_r[g]);
+      rd_limit_nxt[g] = '0;
+      wr_limit_nxt[g] = '0;
       for (int s = 0; s < 2; s++) begin
         if (slot_rd[s]) begin
-          rd_wait_nxt[g] = maxc(step(rd_wait_r[g]), (slot_bg[s] == BG_W'(g)) ?
-                                span_r[s][T_CCD_L] : span_r[s][T_CCD_S]);
-          wr_wait_nxt[g] = maxc(step(wr_wait_r[g]), span_r[s][T_RTW]);
+          rd_limit_nxt[g] = (slot_bg[s] == BG_W'(g)) ? span_r[s][T_CCD_L] : span_r[s][T_CCD_S];
+          wr_limit_nxt[g] = span_r[s][T_RTW];
         end
         if (slot_wr[s]) begin
-          wr_wait_nxt[g] = maxc(step(wr_wait_r[g]), (slot_bg[s] == BG_W'(g)) ?
-                                span_r[s][T_CCD_L] : span_r[s][T_CCD_S]);
-          rd_wait_nxt[g] = maxc(step(rd_wait_r[g]), (slot_bg[s] == BG_W'(g)) ?
-                                span_r[s][T_WTR_L] : span_r[s][T_WTR_S]);
+          wr_limit_nxt[g] = (slot_bg[s] == BG_W'(g)) ? span_r[s][T_CCD_L] : span_r[s][T_CCD_S];
+          rd_limit_nxt[g] = (slot_bg[s] == BG_W'(g)) ? span_r[s][T_WTR_L] : span_r[s][T_WTR_S];
         end
       end
     end
@@ -320,12 +347,17 @@ module evn_cmdarb_timers
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      act_wait_r <= '0;
-      col_wait_r <= '0;
-      pre_wait_r <= '0;
-      open_r     <= '0;
-      rd_wait_r  <= '0;
-      wr_wait_r  <= '0;
+      act_wait_r  <= '0;
+      act_limit_r <= '0;
+      col_wait_r  <= '0;
+      col_limit_r <= '0;
+      pre_wait_r  <= '0;
+      pre_limit_r <= '0;
+      open_r      <= '0;
+      rd_wait_r   <= '0;
+      rd_limit_r  <= '0;
+      wr_wait_r   <= '0;
+      wr_limit_r  <= '0;
       rrd_wait_r <= '0;
       pbr_wait_r <= '0;
       pb_end_r   <= '0;
@@ -334,12 +366,21 @@ module evn_cmdarb_timers
       pwr_r      <= PWR_ACTIVE;
       faw_r      <= '0;
     end else begin
-      act_wait_r <= act_wait_nxt;
-      col_wait_r <= col_wait_nxt;
-      pre_wait_r <= pre_wait_nxt;
-      open_r     <= open_nxt;
-      rd_wait_r  <= rd_wait_nxt;
-      wr_wait_r  <= wr_wait_nxt;
+      for (int b = 0; b < NUM_BANKS; b++) begin
+        act_wait_r[b] <= step(act_now[b]);
+        col_wait_r[b] <= step(col_now[b]);
+        pre_wait_r[b] <= step(pre_now[b]);
+      end
+      act_limit_r <= act_limit_nxt;
+      col_limit_r <= col_limit_nxt;
+      pre_limit_r <= pre_limit_nxt;
+      open_r      <= open_nxt;
+      for (int g = 0; g < NUM_BANK_GROUPS; g++) begin
+        rd_wait_r[g] <= step(maxc(rd_wait_r[g], rd_limit_r[g]));
+        wr_wait_r[g] <= step(maxc(wr_wait_r[g], wr_limit_r[g]));
+      end
+      rd_limit_r  <= rd_limit_nxt;
+      wr_limit_r  <= wr_limit_nxt;
       rrd_wait_r <= rrd_wait_nxt;
       pbr_wait_r <= pbr_wait_nxt;
       pb_end_r   <= pb_end_nxt;
@@ -353,8 +394,146 @@ module evn_cmdarb_timers
   // ==========================================================================
   // Legality for the next cycle
   // ==========================================================================
-  // Legality is formed from the next state and registered, so the grant path
-  // reads one flop per bank and slot.
+  // Legality is formed for the next cycle and registered, so the grant path
+  // reads one flop per bank and slot. A counter takes the larger of its
+  // stepped value and the limits set this cycle, so it is reached when each
+  // of them is. Those terms come from registers, and the issued commands only
+  // select and AND them, which keeps the compares off the issue path.
+  // Limits and stepped counters by slot
+  logic [1:0][TIMING_COUNT-1:0][1:0] span_ok;
+  logic [1:0][1:0]                   rd_ap_ok;
+  logic [1:0][1:0]                   wr_ap_ok;
+  logic [NUM_BANKS-1:0][1:0]         act_reach;
+  logic [NUM_BANKS-1:0][1:0]         col_reach;
+  logic [NUM_BANKS-1:0][1:0]         pre_reach;
+  logic [NUM_BANK_GROUPS-1:0][1:0]   rd_reach;
+  logic [NUM_BANK_GROUPS-1:0][1:0]   wr_reach;
+  logic [1:0]                        rrd_reach;
+  logic [1:0]                        pbr_reach;
+  logic [1:0]                        pb_end_reach;
+  logic [1:0]                        any_reach;
+  logic [1:0]                        pwr_reach;
+  logic [FAW_ACTS-1:0][1:0]          faw_slot;
+  logic [1:0]                        faw_reach;
+  logic                              faw_pair_reach;
+
+  always_comb begin
+    for (int s = 0; s < 2; s++) begin
+      for (int p = 0; p < TIMING_COUNT; p++) begin
+        span_ok[s][p] = reach_of(span_r[s][p]);
+      end
+      rd_ap_ok[s] = reach_of(rd_ap_span_r[s]);
+      wr_ap_ok[s] = reach_of(wr_ap_span_r[s]);
+    end
+
+    // Per bank
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      logic [1:0] ap_ok;
+      ap_ok        = reach_of(ap_base[b]);
+      act_reach[b] = stepped_reach(act_wait_r[b]) & stepped_reach(act_limit_r[b]);
+      col_reach[b] = stepped_reach(col_wait_r[b]) & stepped_reach(col_limit_r[b]);
+      pre_reach[b] = stepped_reach(pre_wait_r[b]) & stepped_reach(pre_limit_r[b]);
+      for (int s = 0; s < 2; s++) begin
+        if (slot_bank[s] == BANK_IDX_W'(b)) begin
+          if (slot_act[s]) begin
+            act_reach[b] &= span_ok[s][T_RC];
+            col_reach[b] &= span_ok[s][T_RCD];
+            pre_reach[b] &= span_ok[s][T_RAS];
+          end
+          if (slot_pre[s]) begin
+            act_reach[b] &= span_ok[s][T_RP];
+          end
+          if (slot_rd[s]) begin
+            pre_reach[b] &= span_ok[s][T_RTP];
+            if (i_issue[s].ap) begin
+              act_reach[b] &= rd_ap_ok[s] & ap_ok;
+            end
+          end
+          if (slot_wr[s]) begin
+            pre_reach[b] &= span_ok[s][T_WR];
+            if (i_issue[s].ap) begin
+              act_reach[b] &= wr_ap_ok[s] & ap_ok;
+            end
+          end
+          if (slot_refpb[s]) begin
+            act_reach[b] &= span_ok[s][T_RFCPB];
+          end
+        end
+        if (slot_preab[s]) begin
+          act_reach[b] &= span_ok[s][T_RPAB];
+        end
+        if (slot_refab[s]) begin
+          act_reach[b] &= span_ok[s][T_RFCAB];
+        end
+      end
+    end
+
+    // Per bank group
+    for (int g = 0; g < NUM_BANK_GROUPS; g++) begin
+      rd_reach[g] = stepped_reach(rd_wait_r[g]) & stepped_reach(rd_limit_r[g]);
+      wr_reach[g] = stepped_reach(wr_wait_r[g]) & stepped_reach(wr_limit_r[g]);
+      for (int s = 0; s < 2; s++) begin
+        if (slot_rd[s]) begin
+          rd_reach[g] &= (slot_bg[s] == BG_W'(g)) ? span_ok[s][T_CCD_L] : span_ok[s][T_CCD_S];
+          wr_reach[g] &= span_ok[s][T_RTW];
+        end
+        if (slot_wr[s]) begin
+          wr_reach[g] &= (slot_bg[s] == BG_W'(g)) ? span_ok[s][T_CCD_L] : span_ok[s][T_CCD_S];
+          rd_reach[g] &= (slot_bg[s] == BG_W'(g)) ? span_ok[s][T_WTR_L] : span_ok[s][T_WTR_S];
+        end
+      end
+    end
+
+    // Rank
+    rrd_reach    = stepped_reach(rrd_wait_r);
+    pbr_reach    = stepped_reach(pbr_wait_r);
+    pb_end_reach = stepped_reach(pb_end_r);
+    any_reach    = stepped_reach(any_wait_r);
+    pwr_reach    = stepped_reach(pwr_wait_r);
+    for (int s = 0; s < 2; s++) begin
+      if (slot_activate[s]) begin
+        rrd_reach &= span_ok[s][T_RRD];
+      end
+      if (slot_refpb[s]) begin
+        pbr_reach    &= span_ok[s][T_PBR2PBR];
+        pb_end_reach &= span_ok[s][T_RFCPB];
+      end
+      if (slot_refab[s]) begin
+        any_reach &= span_ok[s][T_RFCAB];
+      end
+      if (slot_pdx[s]) begin
+        any_reach &= span_ok[s][T_XP];
+      end
+      if (slot_srx[s]) begin
+        any_reach &= span_ok[s][T_XSR];
+      end
+      if (slot_mrw[s]) begin
+        any_reach &= span_ok[s][T_MRW];
+      end
+      if (slot_pde[s]) begin
+        pwr_reach &= span_ok[s][T_CKE];
+      end
+      if (slot_sre[s]) begin
+        pwr_reach &= span_ok[s][T_SR];
+      end
+    end
+
+    // Four-activate window after this cycle's activates
+    for (int i = 0; i < FAW_ACTS; i++) begin
+      faw_slot[i] = stepped_reach(faw_r[i]);
+    end
+    if (slot_activate[0] && slot_activate[1]) begin
+      faw_reach      = faw_slot[2];
+      faw_pair_reach = faw_slot[3][1];
+    end else if (slot_activate[0] || slot_activate[1]) begin
+      faw_reach      = faw_slot[1];
+      faw_pair_reach = faw_slot[2][1];
+    end else begin
+      faw_reach      = faw_slot[0];
+      faw_pair_reach = faw_slot[1][1];
+    end
+  end
+
   logic [1:0][NUM_BANKS-1:0] legal_act_nxt;
   logic [1:0][NUM_BANKS-1:0] legal_pre_nxt;
   logic [1:0][NUM_BANKS-1:0] legal_rd_nxt;
@@ -374,35 +553,32 @@ module evn_cmdarb_timers
       logic activate;
       logic all_closed;
       logic all_pre;
-      common   = (pwr_nxt == PWR_ACTIVE) && reached(any_wait_nxt, s);
-      activate = reached(rrd_wait_nxt, s) && reached(faw_nxt[0], s);
+      common   = (pwr_nxt == PWR_ACTIVE) && any_reach[s];
+      activate = rrd_reach[s] && faw_reach[s];
       all_closed = 1'b1;
       all_pre    = 1'b1;
       for (int b = 0; b < NUM_BANKS; b++) begin
         logic [BG_W-1:0] group;
         group = BG_W'(b >> BA_USED_W);
-        legal_act_nxt[s][b]   = common && !open_nxt[b] && reached(act_wait_nxt[b], s)
-                                && activate;
-        legal_refpb_nxt[s][b] = common && !open_nxt[b] && reached(act_wait_nxt[b], s)
-                                && activate && reached(pbr_wait_nxt, s);
-        legal_pre_nxt[s][b]   = common && open_nxt[b] && reached(pre_wait_nxt[b], s);
-        legal_rd_nxt[s][b]    = common && open_nxt[b] && reached(col_wait_nxt[b], s)
-                                && reached(rd_wait_nxt[group], s);
-        legal_wr_nxt[s][b]    = common && open_nxt[b] && reached(col_wait_nxt[b], s)
-                                && reached(wr_wait_nxt[group], s);
-        all_closed = all_closed && !open_nxt[b] && reached(act_wait_nxt[b], s);
-        all_pre    = all_pre && (!open_nxt[b] || reached(pre_wait_nxt[b], s));
+        legal_act_nxt[s][b]   = common && !open_nxt[b] && act_reach[b][s] && activate;
+        legal_refpb_nxt[s][b] = common && !open_nxt[b] && act_reach[b][s] && activate
+                                && pbr_reach[s];
+        legal_pre_nxt[s][b]   = common && open_nxt[b] && pre_reach[b][s];
+        legal_rd_nxt[s][b]    = common && open_nxt[b] && col_reach[b][s] && rd_reach[group][s];
+        legal_wr_nxt[s][b]    = common && open_nxt[b] && col_reach[b][s] && wr_reach[group][s];
+        all_closed = all_closed && !open_nxt[b] && act_reach[b][s];
+        all_pre    = all_pre && (!open_nxt[b] || pre_reach[b][s]);
       end
-      legal_preab_nxt[s] = common && reached(pb_end_nxt, s) && all_pre;
+      legal_preab_nxt[s] = common && pb_end_reach[s] && all_pre;
       legal_refab_nxt[s] = common && all_closed;
-      legal_sre_nxt[s]   = common && all_closed && reached(pb_end_nxt, s);
-      legal_pde_nxt[s]   = common && reached(pb_end_nxt, s);
-      legal_pdx_nxt[s]   = (pwr_nxt == PWR_DOWN) && reached(pwr_wait_nxt, s);
-      legal_srx_nxt[s]   = (pwr_nxt == PWR_SELF) && reached(pwr_wait_nxt, s);
+      legal_sre_nxt[s]   = common && all_closed && pb_end_reach[s];
+      legal_pde_nxt[s]   = common && pb_end_reach[s];
+      legal_pdx_nxt[s]   = (pwr_nxt == PWR_DOWN) && pwr_reach[s];
+      legal_srx_nxt[s]   = (pwr_nxt == PWR_SELF) && pwr_reach[s];
     end
 
     // A second activate in slot 1 behind one in slot 0
-    act_pair_nxt = rrd_short_r && reached(faw_nxt[1], 1);
+    act_pair_nxt = rrd_short_r && faw_pair_reach;
   end
 
   always_ff @(posedge i_clk) begin
