@@ -28,10 +28,13 @@ module evn_sched_bank
   // ==========================================================================
   // The broadcast is registered before use, so bank state lags the issue by
   // one cycle. The pick stage masks banks touched in the last two cycles.
+  // The touched banks are decoded before the register, which keeps the
+  // decode off the pick path.
   logic     [          1:0]            issue_valid_r;
   phy_cmd_t [          1:0]            issue_r;
   logic     [NUM_BANKS-1:0]            change;
   logic     [NUM_BANKS-1:0]            change_r;
+  logic     [NUM_BANKS-1:0]            change_old_r;
   logic     [NUM_BANKS-1:0]            open_r;
   logic     [NUM_BANKS-1:0][ROW_W-1:0] row_r;
 
@@ -40,10 +43,40 @@ module evn_sched_bank
       issue_valid_r <= '0;
       issue_r       <= '0;
       change_r      <= '0;
+      change_old_r  <= '0;
     end else begin
       issue_valid_r <= i_issue_valid;
       issue_r       <= i_issue;
       change_r      <= change;
+      change_old_r  <= change_r;
+    end
+  end
+
+  // ==========================================================================
+  // Banks changed by this cycle's issue
+  // ==========================================================================
+  always_comb begin
+    change = '0;
+    for (int s = 0; s < 2; s++) begin
+      logic [BANK_IDX_W-1:0] bank;
+      bank = {i_issue[s].bg, i_issue[s].ba[BA_USED_W-1:0]};
+      if (i_issue_valid[s]) begin
+        case (i_issue[s].cmd)
+          CMD_ACT, CMD_PRE, CMD_REFPB: begin
+            change[bank] = 1'b1;
+          end
+          CMD_RD, CMD_WR: begin
+            if (i_issue[s].ap) begin
+              change[bank] = 1'b1;
+            end
+          end
+          CMD_PREAB, CMD_REFAB: begin
+            change = '1;
+          end
+          default: begin
+          end
+        endcase
+      end
     end
   end
 
@@ -57,7 +90,6 @@ module evn_sched_bank
     o_act_bank  = '0;
     o_act_row   = '0;
     o_close     = '0;
-    change      = '0;
     for (int s = 0; s < 2; s++) begin
       slot_bank[s]  = {issue_r[s].bg, issue_r[s].ba[BA_USED_W-1:0]};
       o_act_bank[s] = slot_bank[s];
@@ -65,22 +97,18 @@ module evn_sched_bank
       if (issue_valid_r[s]) begin
         case (issue_r[s].cmd)
           CMD_ACT: begin
-            o_act_valid[s]       = 1'b1;
-            change[slot_bank[s]] = 1'b1;
+            o_act_valid[s] = 1'b1;
           end
           CMD_PRE, CMD_REFPB: begin
             o_close[slot_bank[s]] = 1'b1;
-            change[slot_bank[s]]  = 1'b1;
           end
           CMD_RD, CMD_WR: begin
             if (issue_r[s].ap) begin
               o_close[slot_bank[s]] = 1'b1;
-              change[slot_bank[s]]  = 1'b1;
             end
           end
           CMD_PREAB, CMD_REFAB: begin
             o_close = '1;
-            change  = '1;
           end
           default: begin
           end
@@ -116,7 +144,7 @@ module evn_sched_bank
   end
 
   assign o_open    = open_r;
-  assign o_touched = change | change_r;
+  assign o_touched = change_r | change_old_r;
 
   // ==========================================================================
   // Assertions
