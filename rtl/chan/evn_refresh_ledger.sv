@@ -119,19 +119,30 @@ module evn_refresh_ledger
   assign floor_level = -sum_t'({1'b0, i_pullin});
   assign force_level = (i_postpone == '0) ? sum_t'(1) : sum_t'({1'b0, i_postpone});
 
+  // The paid and exit inputs follow the issued commands late in the cycle.
+  // Every outcome is formed ahead from registers, and those inputs only
+  // select one.
+  function automatic logic [OWED_W:0] settle(input owed_t owed, input logic accrue,
+                                             input logic exit_self, input logic paid,
+                                             input sum_t floor_at, input sum_t force_at);
+    sum_t level;
+    level = sum_t'(owed) + sum_t'(accrue) + sum_t'(exit_self) - sum_t'(paid);
+    if (paid && level < floor_at) begin
+      level = (sum_t'(owed) < floor_at) ? sum_t'(owed) : floor_at;
+    end
+    if (level > OWED_MAX) begin
+      level = OWED_MAX;
+    end
+    return {(accrue || exit_self) && (level > force_at), owed_t'(level)};
+  endfunction
+
   always_comb begin
     for (int b = 0; b < NUM_BANKS; b++) begin
-      sum_t level;
-      level = sum_t'(owed_r[b]) + sum_t'(o_accrue[b]) + sum_t'(i_exit_self)
-              - sum_t'(i_paid[b]);
-      if (i_paid[b] && level < floor_level) begin
-        level = (sum_t'(owed_r[b]) < floor_level) ? sum_t'(owed_r[b]) : floor_level;
+      logic [3:0][OWED_W:0] outcome;
+      for (int c = 0; c < 4; c++) begin
+        outcome[c] = settle(owed_r[b], o_accrue[b], c[1], c[0], floor_level, force_level);
       end
-      if (level > OWED_MAX) begin
-        level = OWED_MAX;
-      end
-      owed_nxt[b] = owed_t'(level);
-      over[b]     = (o_accrue[b] || i_exit_self) && (level > force_level);
+      {over[b], owed_nxt[b]} = outcome[{i_exit_self, i_paid[b]}];
     end
   end
 
