@@ -101,7 +101,9 @@ above the build's memory size are ignored.
 
 Each channel has one decoded PHY interface. The two command slots of an engine
 cycle are two device clocks. Slot 0 is the earlier one. A command in slot
-``s`` of engine cycle ``n`` is at device clock ``2n + s``.
+``s`` of engine cycle ``n`` is at device clock ``2n + s``. Every PHY output
+is driven from a register, so a command reaches the ports in the engine cycle
+after its grant and its write data one cycle after that.
 
 ==================== ===== ===============================================================
 Port (per channel)   Dir   Description
@@ -609,8 +611,8 @@ The arbiter's ready bits (``rdy_act``, ``rdy_pre``, ``rdy_rd``, ``rdy_wr``,
 ``rdy_refpb`` per bank and ``rdy_refab``) are registered and include every
 command issued up to the previous cycle. A set bit means that the command
 alone would be legal in at least one slot of this cycle. ``issue_valid`` and
-``issue`` show both slots as sent to the PHY, and every unit keeps its bank
-state from them. Write data follows a WR grant by one cycle from the
+``issue`` show both slots in the cycle of the grant, as the PHY output
+register takes them, and every unit keeps its bank state from them. Write data follows a WR grant by one cycle from the
 scheduler's write-data RAM.
 
 The refresh manager drives ``act_block`` (no new ACT to the bank) and

@@ -66,6 +66,9 @@ module evn_channel
   logic                  rdy_refab;
   logic [1:0]            issue_valid;
   phy_cmd_t [1:0]        issue;
+  logic                  arb_wr_valid;
+  logic [LINE_W-1:0]     arb_wr_data;
+  logic [LINE_BYTES-1:0] arb_wr_mask;
 
   // ==========================================================================
   // Refresh manager
@@ -181,9 +184,9 @@ module evn_channel
     .i_wr_mask       (sched_wr_mask),
     .o_issue_valid   (issue_valid),
     .o_issue         (issue),
-    .o_phy_wr_valid  (o_phy_wr_valid),
-    .o_phy_wr_data   (o_phy_wr_data),
-    .o_phy_wr_mask   (o_phy_wr_mask),
+    .o_phy_wr_valid  (arb_wr_valid),
+    .o_phy_wr_data   (arb_wr_data),
+    .o_phy_wr_mask   (arb_wr_mask),
     .i_phy_rd_valid  (i_phy_rd_valid),
     .i_phy_rd_tag    (i_phy_rd_tag),
     .i_phy_rd_data   (i_phy_rd_data),
@@ -214,10 +217,31 @@ module evn_channel
   );
 
   // ==========================================================================
-  // PHY commands and events
+  // PHY output register
   // ==========================================================================
-  assign o_phy_cmd_valid = issue_valid;
-  assign o_phy_cmd       = issue;
+  // Commands and write data reach the PHY one cycle after the grant, all
+  // alike, so their spacing is kept and the grant path ends at a flop.
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_phy_cmd_valid <= '0;
+      o_phy_cmd       <= '0;
+      o_phy_wr_valid  <= 1'b0;
+    end else begin
+      o_phy_cmd_valid <= issue_valid;
+      o_phy_cmd       <= issue;
+      o_phy_wr_valid  <= arb_wr_valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    o_phy_wr_data <= arb_wr_data;
+    o_phy_wr_mask <= arb_wr_mask;
+  end
+
+  // ==========================================================================
+  // Events
+  // ==========================================================================
 
   always_comb begin
     o_wr_issued = 1'b0;
