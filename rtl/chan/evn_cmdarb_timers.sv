@@ -151,89 +151,157 @@ module evn_cmdarb_timers
   // A counter takes at most one new limit per cycle, because two commands
   // never share a bank, a bank group column slot or a rank timer in one
   // cycle (all-bank and power commands go alone, and of two activates the
-  // later one sets the larger limit). The bank and bank-group counters keep
-  // the new limit in a register of its own and take the larger of the two
-  // in the next cycle, so the issued commands only select a limit and no
-  // compare follows them.
-  cnt_t [NUM_BANKS-1:0] act_wait_r;
-  cnt_t [NUM_BANKS-1:0] act_limit_r;
-  cnt_t [NUM_BANKS-1:0] act_limit_nxt;
-  cnt_t [NUM_BANKS-1:0] act_now;
-  cnt_t [NUM_BANKS-1:0] col_wait_r;
-  cnt_t [NUM_BANKS-1:0] col_limit_r;
-  cnt_t [NUM_BANKS-1:0] col_limit_nxt;
-  cnt_t [NUM_BANKS-1:0] col_now;
-  cnt_t [NUM_BANKS-1:0] pre_wait_r;
-  cnt_t [NUM_BANKS-1:0] pre_limit_r;
-  cnt_t [NUM_BANKS-1:0] pre_limit_nxt;
-  cnt_t [NUM_BANKS-1:0] pre_now;
-  cnt_t [NUM_BANKS-1:0] ap_base;
-  cnt_t [1:0][NUM_BANKS-1:0] rd_ap_limit;
-  cnt_t [1:0][NUM_BANKS-1:0] wr_ap_limit;
-  logic [NUM_BANKS-1:0] open_r;
-  logic [NUM_BANKS-1:0] open_nxt;
+  // later one sets the larger limit). The bank counters register the limits
+  // of each slot with its bank and apply them in the next cycle, taking the
+  // larger of the limit and the stepped count, so the issued commands only
+  // select a limit per slot and reach no bank decode or compare.
+  cnt_t [NUM_BANKS-1:0]       act_wait_r;
+  cnt_t [NUM_BANKS-1:0]       act_limit;
+  cnt_t [NUM_BANKS-1:0]       act_now;
+  cnt_t [NUM_BANKS-1:0]       col_wait_r;
+  cnt_t [NUM_BANKS-1:0]       col_limit;
+  cnt_t [NUM_BANKS-1:0]       col_now;
+  cnt_t [NUM_BANKS-1:0]       pre_wait_r;
+  cnt_t [NUM_BANKS-1:0]       pre_limit;
+  cnt_t [NUM_BANKS-1:0]       pre_now;
+  cnt_t [NUM_BANKS-1:0]       ap_base;
+  logic [NUM_BANKS-1:0]       open_r;
+  logic [NUM_BANKS-1:0]       open_nxt;
+  cnt_t                       trp_prev_r;
 
-  // Counter values of this cycle, and the auto-precharge limits
+  // Limits of each slot
+  logic [1:0]                 act_set;
+  logic [1:0]                 act_set_r;
+  logic [1:0]                 all_set;
+  logic [1:0]                 all_set_r;
+  logic [1:0]                 ap_set;
+  logic [1:0]                 ap_set_r;
+  logic [1:0]                 col_set;
+  logic [1:0]                 col_set_r;
+  logic [1:0]                 pre_set;
+  logic [1:0]                 pre_set_r;
+  logic [1:0][BANK_IDX_W-1:0] set_bank_r;
+  cnt_t [1:0]                 act_span;
+  cnt_t [1:0]                 act_span_r;
+  cnt_t [1:0]                 col_span_r;
+  cnt_t [1:0]                 pre_span;
+  cnt_t [1:0]                 pre_span_r;
+
+  always_comb begin
+    for (int s = 0; s < 2; s++) begin
+      logic ap;
+      ap         = i_issue[s].ap;
+      act_set[s] = slot_act[s] || slot_pre[s] || slot_refpb[s]
+                   || ((slot_rd[s] || slot_wr[s]) && ap);
+      all_set[s] = slot_preab[s] || slot_refab[s];
+      ap_set[s]  = (slot_rd[s] || slot_wr[s]) && ap;
+      col_set[s] = slot_act[s];
+      pre_set[s] = slot_act[s] || slot_rd[s] || slot_wr[s];
+
+      act_span[s] = '0;
+      if (slot_act[s]) begin
+        act_span[s] = span_r[s][T_RC];
+      end
+      if (slot_pre[s]) begin
+        act_span[s] = span_r[s][T_RP];
+      end
+      if (slot_rd[s]) begin
+        act_span[s] = rd_ap_span_r[s];
+      end
+      if (slot_wr[s]) begin
+        act_span[s] = wr_ap_span_r[s];
+      end
+      if (slot_refpb[s]) begin
+        act_span[s] = span_r[s][T_RFCPB];
+      end
+      if (slot_preab[s]) begin
+        act_span[s] = span_r[s][T_RPAB];
+      end
+      if (slot_refab[s]) begin
+        act_span[s] = span_r[s][T_RFCAB];
+      end
+
+      pre_span[s] = span_r[s][T_RAS];
+      if (slot_rd[s]) begin
+        pre_span[s] = span_r[s][T_RTP];
+      end
+      if (slot_wr[s]) begin
+        pre_span[s] = span_r[s][T_WR];
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      act_set_r  <= '0;
+      all_set_r  <= '0;
+      ap_set_r   <= '0;
+      col_set_r  <= '0;
+      pre_set_r  <= '0;
+      set_bank_r <= '0;
+      act_span_r <= '0;
+      col_span_r <= '0;
+      pre_span_r <= '0;
+      trp_prev_r <= '0;
+    end else begin
+      act_set_r  <= act_set;
+      all_set_r  <= all_set;
+      ap_set_r   <= ap_set;
+      col_set_r  <= col_set;
+      pre_set_r  <= pre_set;
+      set_bank_r <= slot_bank;
+      act_span_r <= act_span;
+      for (int s = 0; s < 2; s++) begin
+        col_span_r[s] <= span_r[s][T_RCD];
+      end
+      pre_span_r <= pre_span;
+      trp_prev_r <= trp_r;
+    end
+  end
+
+  // Last cycle's limits by bank, and the counter values of this cycle
   always_comb begin
     for (int b = 0; b < NUM_BANKS; b++) begin
-      act_now[b] = maxc(act_wait_r[b], act_limit_r[b]);
-      col_now[b] = maxc(col_wait_r[b], col_limit_r[b]);
-      pre_now[b] = maxc(pre_wait_r[b], pre_limit_r[b]);
+      act_limit[b] = '0;
+      col_limit[b] = '0;
+      pre_limit[b] = '0;
+      for (int s = 0; s < 2; s++) begin
+        if ((act_set_r[s] && (set_bank_r[s] == BANK_IDX_W'(b))) || all_set_r[s]) begin
+          // The auto-precharge waited for every PRE limit of the bank that
+          // was known when it issued, which the stepped count now holds.
+          act_limit[b] = ap_set_r[s] ? maxc(act_span_r[s], pre_wait_r[b] + trp_prev_r)
+                                     : act_span_r[s];
+        end
+        if (col_set_r[s] && (set_bank_r[s] == BANK_IDX_W'(b))) begin
+          col_limit[b] = col_span_r[s];
+        end
+        if (pre_set_r[s] && (set_bank_r[s] == BANK_IDX_W'(b))) begin
+          pre_limit[b] = pre_span_r[s];
+        end
+      end
+
+      act_now[b] = maxc(act_wait_r[b], act_limit[b]);
+      col_now[b] = maxc(col_wait_r[b], col_limit[b]);
+      pre_now[b] = maxc(pre_wait_r[b], pre_limit[b]);
 
       // Auto-precharge starts once every earlier PRE limit of the bank is met.
       ap_base[b] = step(pre_now[b]) + trp_r;
-      for (int s = 0; s < 2; s++) begin
-        rd_ap_limit[s][b] = maxc(rd_ap_span_r[s], ap_base[b]);
-        wr_ap_limit[s][b] = maxc(wr_ap_span_r[s], ap_base[b]);
-      end
     end
   end
 
   always_comb begin
     for (int b = 0; b < NUM_BANKS; b++) begin
-      act_limit_nxt[b] = '0;
-      col_limit_nxt[b] = '0;
-      pre_limit_nxt[b] = '0;
-      open_nxt[b]      = open_r[b];
-
+      open_nxt[b] = open_r[b];
       for (int s = 0; s < 2; s++) begin
         if (slot_bank[s] == BANK_IDX_W'(b)) begin
           if (slot_act[s]) begin
-            act_limit_nxt[b] = span_r[s][T_RC];
-            col_limit_nxt[b] = span_r[s][T_RCD];
-            pre_limit_nxt[b] = span_r[s][T_RAS];
-            open_nxt[b]      = 1'b1;
+            open_nxt[b] = 1'b1;
           end
-          if (slot_pre[s]) begin
-            act_limit_nxt[b] = span_r[s][T_RP];
-            open_nxt[b]      = 1'b0;
-          end
-          if (slot_rd[s]) begin
-            pre_limit_nxt[b] = span_r[s][T_RTP];
-            if (i_issue[s].ap) begin
-              act_limit_nxt[b] = rd_ap_limit[s][b];
-              open_nxt[b]      = 1'b0;
-            end
-          end
-          if (slot_wr[s]) begin
-            pre_limit_nxt[b] = span_r[s][T_WR];
-            if (i_issue[s].ap) begin
-              act_limit_nxt[b] = wr_ap_limit[s][b];
-              open_nxt[b]      = 1'b0;
-            end
-          end
-          if (slot_refpb[s]) begin
-            act_limit_nxt[b] = span_r[s][T_RFCPB];
+          if (slot_pre[s] || ((slot_rd[s] || slot_wr[s]) && i_issue[s].ap)) begin
+            open_nxt[b] = 1'b0;
           end
         end
-        if (slot_preab[s]) begin
-          act_limit_nxt[b] = span_r[s][T_RPAB];
-          open_nxt[b]      = 1'b0;
-        end
-        if (slot_refab[s]) begin
-          act_limit_nxt[b] = span_r[s][T_RFCAB];
-        end
-        if (slot_reset[s]) begin
+        if (slot_preab[s] || slot_reset[s]) begin
           open_nxt[b] = 1'b0;
         end
       end
@@ -348,11 +416,8 @@ module evn_cmdarb_timers
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       act_wait_r  <= '0;
-      act_limit_r <= '0;
       col_wait_r  <= '0;
-      col_limit_r <= '0;
       pre_wait_r  <= '0;
-      pre_limit_r <= '0;
       open_r      <= '0;
       rd_wait_r   <= '0;
       rd_limit_r  <= '0;
@@ -371,9 +436,6 @@ module evn_cmdarb_timers
         col_wait_r[b] <= step(col_now[b]);
         pre_wait_r[b] <= step(pre_now[b]);
       end
-      act_limit_r <= act_limit_nxt;
-      col_limit_r <= col_limit_nxt;
-      pre_limit_r <= pre_limit_nxt;
       open_r      <= open_nxt;
       for (int g = 0; g < NUM_BANK_GROUPS; g++) begin
         rd_wait_r[g] <= step(maxc(rd_wait_r[g], rd_limit_r[g]));
@@ -430,9 +492,9 @@ module evn_cmdarb_timers
     for (int b = 0; b < NUM_BANKS; b++) begin
       logic [1:0] ap_ok;
       ap_ok        = reach_of(ap_base[b]);
-      act_reach[b] = stepped_reach(act_wait_r[b]) & stepped_reach(act_limit_r[b]);
-      col_reach[b] = stepped_reach(col_wait_r[b]) & stepped_reach(col_limit_r[b]);
-      pre_reach[b] = stepped_reach(pre_wait_r[b]) & stepped_reach(pre_limit_r[b]);
+      act_reach[b] = stepped_reach(act_now[b]);
+      col_reach[b] = stepped_reach(col_now[b]);
+      pre_reach[b] = stepped_reach(pre_now[b]);
       for (int s = 0; s < 2; s++) begin
         if (slot_bank[s] == BANK_IDX_W'(b)) begin
           if (slot_act[s]) begin
