@@ -591,10 +591,6 @@ module evn_refresh
         o_ref_valid = 1'b0;
       end
     endcase
-
-    if (!o_ref_valid) begin
-      o_ref = '0;
-    end
   end
 
   // A sequence is pushed ahead of column traffic as soon as any bank is
