@@ -122,13 +122,13 @@ module evn_refresh_ledger
   // The paid and exit inputs follow the issued commands late in the cycle.
   // Every outcome is formed ahead from registers, and those inputs only
   // select one.
-  function automatic logic [OWED_W:0] settle(input owed_t owed, input logic accrue,
+  function automatic logic [OWED_W:0] settle(input owed_t held, input logic accrue,
                                              input logic exit_self, input logic paid,
                                              input sum_t floor_at, input sum_t force_at);
     sum_t level;
-    level = sum_t'(owed) + sum_t'(accrue) + sum_t'(exit_self) - sum_t'(paid);
+    level = sum_t'(held) + sum_t'(accrue) + sum_t'(exit_self) - sum_t'(paid);
     if (paid && level < floor_at) begin
-      level = (sum_t'(owed) < floor_at) ? sum_t'(owed) : floor_at;
+      level = (sum_t'(held) < floor_at) ? sum_t'(held) : floor_at;
     end
     if (level > OWED_MAX) begin
       level = OWED_MAX;
