@@ -477,6 +477,7 @@ module tb_top
 
   `include "tb_env.sv"
   `include "tb_tests.sv"
+  `include "tb_cover.sv"
 
   // ==========================================================================
   // Cycle count and watchdog
