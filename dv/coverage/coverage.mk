@@ -1,0 +1,87 @@
+# ============================================================================
+# coverage.mk : line, branch and cover-point coverage in Verilator
+# ============================================================================
+
+COV_DIR     := $(BUILD)/coverage
+COV_JOBS    ?= 2
+COV_EXCLUDE := dv/coverage/exclusions.txt
+COV_POINTS  := dv/coverage/cover_points.txt
+COV_REPORT  := dv/coverage/report.py
+
+# ============================================================================
+# Tests and builds
+# ============================================================================
+# Every test with a file list runs, and a test run by a command of its own is
+# left out. -G words of a test's arguments select its build, the others are
+# passed at run time, so tests that differ only in plusargs share a build.
+cov_empty    :=
+cov_space    := $(cov_empty) $(cov_empty)
+COV_TESTS    := $(foreach test,$(TESTS),$(if $($(test)_FILES),$(test)))
+cov_args      = $(subst -G ,-G,$($(1)_ARGS))
+cov_params    = $(sort $(filter -G%,$(call cov_args,$(1))))
+cov_plusargs  = $(filter-out -G%,$(call cov_args,$(1)))
+cov_key       = $(notdir $(basename $($(1)_FILES))).$($(1)_TOP)$(subst =,_,$(subst -G,.,$(subst $(cov_space),,$(call cov_params,$(1)))))
+COV_KEYS     := $(sort $(foreach test,$(COV_TESTS),$(call cov_key,$(test))))
+cov_first     = $(firstword $(foreach test,$(COV_TESTS),$(if $(filter $(1),$(call cov_key,$(test))),$(test))))
+
+define cov_build_rule
+$(COV_DIR)/build/$(1)/sim: dv/coverage/coverage.vlt dv/coverage/build.sh
+	@rm -rf $(COV_DIR)/build/$(1)
+	@echo "coverage build $(1)"
+	@start=$$$$(date +%s); \
+	bash dv/coverage/build.sh $(COV_DIR)/build/$(1) $($(2)_TOP) $($(2)_FILES) $(COV_JOBS) \
+	  "$(call cov_params,$(2))" $($(2)_C) \
+	  || { tail -40 $(COV_DIR)/build/$(1)/build.log; echo "coverage build $(1) failed"; exit 1; }; \
+	echo "coverage build $(1): $$$$(( $$$$(date +%s) - start )) s"
+endef
+
+define cov_run_rule
+$(COV_DIR)/run/$(1).dat: $(COV_DIR)/build/$(call cov_key,$(1))/sim
+	@mkdir -p $(COV_DIR)/run
+	@rm -f $$@ $$@.part
+	@start=$$$$(date +%s); \
+	if $$< +verilator+seed+$($(1)_SEED) $(if $(strip $($(1)_RANDSTATE)),+verilator+rand+reset+2) \
+	     +verilator+coverage+file+$$@.part $(call cov_plusargs,$(1)) \
+	     > $(COV_DIR)/run/$(1).log 2>&1 && grep -q '^TEST PASSED' $(COV_DIR)/run/$(1).log \
+	     && [ -f $$@.part ]; then \
+	  mv $$@.part $$@; echo "PASS $(1)  ($$$$(( $$$$(date +%s) - start )) s)"; \
+	else \
+	  echo "FAIL $(1)  (log: $(COV_DIR)/run/$(1).log)"; \
+	fi
+endef
+
+$(foreach key,$(COV_KEYS),$(eval $(call cov_build_rule,$(key),$(call cov_first,$(key)))))
+
+# Sources that each build read, written by the build
+-include $(wildcard $(COV_DIR)/build/*/sources.mk)
+$(foreach test,$(COV_TESTS),$(eval $(call cov_run_rule,$(test))))
+
+# ============================================================================
+# Targets
+# ============================================================================
+.PHONY: coverage coverage-builds coverage-runs coverage-report
+
+coverage-builds: $(addprefix $(COV_DIR)/build/,$(addsuffix /sim,$(COV_KEYS)))
+
+coverage-runs: $(addprefix $(COV_DIR)/run/,$(addsuffix .dat,$(COV_TESTS)))
+
+# A failed test leaves no data file, so the report fails on it.
+coverage-report:
+	@mkdir -p $(COV_DIR)
+	@rm -f $(COV_DIR)/merged.dat $(COV_DIR)/merged.info
+	@found=$$(for test in $(COV_TESTS); do \
+	  [ -f $(COV_DIR)/run/$$test.dat ] && echo $(COV_DIR)/run/$$test.dat; done); \
+	if [ -n "$$found" ]; then \
+	  verilator_coverage --write $(COV_DIR)/merged.dat $$found && \
+	  verilator_coverage --write-info $(COV_DIR)/merged.info $(COV_DIR)/merged.dat; \
+	fi
+	python3 $(COV_REPORT) --data $(COV_DIR)/merged.dat --info $(COV_DIR)/merged.info \
+	  --runs $(COV_DIR)/run --exclusions $(COV_EXCLUDE) --points $(COV_POINTS) \
+	  --target 90 $(COV_TESTS)
+
+coverage:
+	@start=$$(date +%s); \
+	$(MAKE) --no-print-directory coverage-runs; \
+	$(MAKE) --no-print-directory coverage-report; status=$$?; \
+	echo "make coverage: $$(( $$(date +%s) - start )) s"; \
+	exit $$status
