@@ -599,7 +599,14 @@ module tb_pool;
   assert property (@(posedge clk) disable iff (!rst_n) vec_valid |-> !$isunknown(vec))
   else $error("o_vec unknown while valid");
 
-  assert property (@(posedge clk) !rst_n && $past(!rst_n) |-> !vec_valid && !rel_ready)
+  // Edges seen in reset. The quiet check starts at the second one, because
+  // $past has no defined value before the first edge and Verilator's random
+  // start state fills it.
+  int unsigned reset_edges = 0;
+
+  always @(posedge clk) reset_edges <= rst_n ? 0 : reset_edges + 1;
+
+  assert property (@(posedge clk) reset_edges > 0 && !rst_n |-> !vec_valid && !rel_ready)
   else $error("valid or ready high during reset");
 
 endmodule

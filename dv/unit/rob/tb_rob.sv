@@ -563,7 +563,14 @@ module tb_rob #(
                    !$isunknown({rel_valid, ord_free, line_free}))
   else $error("release valid or credit output unknown");
 
-  assert property (@(posedge clk) !rst_n && $past(!rst_n) |->
+  // Edges seen in reset. The quiet check starts at the second one, because
+  // $past has no defined value before the first edge and Verilator's random
+  // start state fills it.
+  int unsigned reset_edges = 0;
+
+  always @(posedge clk) reset_edges <= rst_n ? 0 : reset_edges + 1;
+
+  assert property (@(posedge clk) reset_edges > 0 && !rst_n |->
                    rel_valid == '0 && ord_free == '0 && line_free == '0)
   else $error("release valid or credits during reset");
 

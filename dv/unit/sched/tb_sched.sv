@@ -1865,8 +1865,15 @@ module tb_sched #(
   a_grant_offered: assert property (@(posedge clk) disable iff (!rst_n)
     (col_grant |-> col_valid) and (row_grant |-> row_valid));
 
+  // Edges seen in reset. The quiet check starts at the second one, because
+  // $past has no defined value before the first edge and Verilator's random
+  // start state fills it.
+  int unsigned reset_edges = 0;
+
+  always @(posedge clk) reset_edges <= rst_n ? 0 : reset_edges + 1;
+
   a_quiet_in_reset: assert property (@(posedge clk)
-    !rst_n && $past(!rst_n) |-> !col_valid && !row_valid && !rd_credit && !wr_credit);
+    reset_edges > 0 && !rst_n |-> !col_valid && !row_valid && !rd_credit && !wr_credit);
 
   a_outputs_known: assert property (@(posedge clk) disable iff (!rst_n)
     !$isunknown({col_valid, row_valid, rd_credit, wr_credit, drain}));
