@@ -3,7 +3,7 @@
 # ============================================================================
 
 COV_DIR     := $(BUILD)/coverage
-COV_JOBS    ?= 2
+COV_JOBS    ?= 4
 COV_EXCLUDE := dv/coverage/exclusions.txt
 COV_POINTS  := dv/coverage/cover_points.txt
 COV_REPORT  := dv/coverage/report.py
