@@ -13,6 +13,7 @@ jobs=$4
 params=$5
 shift 5
 
+start=$(date +%s)
 mkdir -p "$dir/obj"
 dir=$(cd "$dir" && pwd)
 log=$dir/build.log
@@ -46,6 +47,9 @@ find . -name '*.cpp' ! -name '*__Slow*' -size +4M | while read -r source; do
   $compile -O0 -include "V${top}__pch.h" -c "$source" -o "${source%.cpp}.o" >> "$log" 2>&1
 done
 make -f "V$top.mk" -j "$jobs" >> "$log" 2>&1
+
+# A source edited while the build ran must make the next make build again.
+touch -d "@$start" "$dir/sim"
 
 # Sources of this build, for make
 cd - > /dev/null

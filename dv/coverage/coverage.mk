@@ -75,7 +75,7 @@ coverage-report:
 	  verilator_coverage --write $(COV_DIR)/merged.dat $$found && \
 	  verilator_coverage --write-info $(COV_DIR)/merged.info $(COV_DIR)/merged.dat; \
 	fi
-	python3 $(COV_REPORT) --data $(COV_DIR)/merged.dat --info $(COV_DIR)/merged.info \
+	@python3 $(COV_REPORT) --data $(COV_DIR)/merged.dat --info $(COV_DIR)/merged.info \
 	  --runs $(COV_DIR)/run --exclusions $(COV_EXCLUDE) --points $(COV_POINTS) \
 	  --target 90 $(COV_TESTS)
 
