@@ -155,6 +155,14 @@ def main():
     exclusions = read_exclusions(args.exclusions)
     plan = read_points(args.points)
 
+    # Every RTL source must be in the data, or a partial run would read high
+    seen = set(info) | {os.path.normpath(fields["f"]) for fields, _ in points}
+    for root, _, names in os.walk("rtl"):
+        for name in sorted(names):
+            path = os.path.normpath(os.path.join(root, name))
+            if name.endswith(".sv") and path not in seen:
+                problems.append(f"no coverage data for {path}")
+
     # Lines
     units = {}
     missed = []
