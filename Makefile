@@ -210,6 +210,11 @@ $(BUILD)/pnr/%/eq/result.rpt: $(BUILD)/pnr/%/flow.rpt
 # ============================================================================
 -include dv/mutants/mutants.mk
 
+# ============================================================================
+# Line, branch and cover-point coverage
+# ============================================================================
+-include dv/coverage/coverage.mk
+
 clean:
 	rm -rf $(BUILD)
 

@@ -486,6 +486,7 @@ module tb_top
   `include "tb_tests_power.sv"
   `include "tb_tests_random.sv"
   `include "tb_tests_perf.sv"
+  `include "tb_cover.sv"
 
   // ==========================================================================
   // Cycle count and watchdog
