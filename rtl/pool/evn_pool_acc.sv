@@ -80,6 +80,97 @@ module evn_pool_acc
   endfunction
 
   // ==========================================================================
+  // Term stage
+  // ==========================================================================
+  // The multiple selected by each nibble is registered ahead of the add, and
+  // the step controls are delayed with it. An absent row selects a zero window.
+  typedef struct packed {
+    logic                step;
+    logic                rotate;
+    logic                first;
+    logic                last;
+    logic                close;
+    logic                keep;
+    logic                job_last;
+    logic [SLOT_W-1:0]   slot;
+    logic [CHUNKS_W-1:0] chunks;
+    logic [BEATS_W:0]    beats;
+  } control_t;
+
+  typedef struct packed {
+    logic nan;
+    logic pinf;
+    logic ninf;
+  } flags_t;
+
+  control_t                                                  ctrl_r;
+  logic     [      PIPES-1:0][CHUNK_ELEMS-1:0][WINDOW_W-1:0] window_r;
+  logic     [      PIPES-1:0][            1:0]               segment_r;
+  flags_t   [CHUNK_ELEMS-1:0]                                flags_r;
+  logic     [      PIPES-1:0][      ACC_W-1:0]               bias_term_r;
+  flags_t                                                    bias_flags_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ctrl_r.step <= 1'b0;
+    end else begin
+      ctrl_r.step <= i_step;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    ctrl_r.rotate   <= i_rotate;
+    ctrl_r.first    <= i_first;
+    ctrl_r.last     <= i_last;
+    ctrl_r.close    <= i_close;
+    ctrl_r.keep     <= i_keep;
+    ctrl_r.job_last <= i_job_last;
+    ctrl_r.slot     <= i_slot;
+    ctrl_r.chunks   <= i_chunks;
+    ctrl_r.beats    <= i_beats;
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int p = 0; p < PIPES; p++) begin
+      segment_r[p]   <= i_prep[p].segment;
+      bias_term_r[p] <= i_present[p] ? i_prep[p].bias_term : '0;
+      for (int i = 0; i < CHUNK_ELEMS; i++) begin
+        window_r[p][i] <= i_present[p] ? i_prep[p].multiple[i_q[p][i]] : '0;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    flags_t bias_flags;
+    for (int i = 0; i < CHUNK_ELEMS; i++) begin
+      flags_t flags;
+      flags = '0;
+      for (int p = 0; p < PIPES; p++) begin
+        if (i_present[p] && i_prep[p].a_inf) begin
+          if (i_q[p][i] == '0) begin
+            flags.nan = 1'b1;
+          end else if (i_prep[p].a_neg) begin
+            flags.ninf = 1'b1;
+          end else begin
+            flags.pinf = 1'b1;
+          end
+        end
+      end
+      flags_r[i] <= flags;
+    end
+
+    bias_flags = '0;
+    for (int p = 0; p < PIPES; p++) begin
+      if (i_present[p]) begin
+        bias_flags.nan  = bias_flags.nan || i_prep[p].row_nan;
+        bias_flags.pinf = bias_flags.pinf || (i_prep[p].c_inf && !i_prep[p].c_neg);
+        bias_flags.ninf = bias_flags.ninf || (i_prep[p].c_inf && i_prep[p].c_neg);
+      end
+    end
+    bias_flags_r <= bias_flags;
+  end
+
+  // ==========================================================================
   // Element accumulators
   // ==========================================================================
   // Chunk 0 of the row pair is always in work_r[0]. After each update the
@@ -94,36 +185,22 @@ module evn_pool_acc
       acc_t             acc;
       logic [ACC_W-1:0] term0;
       logic [ACC_W-1:0] term1;
-      acc   = fresh_r[0] ? '0 : work_r[0][i];
-      term0 = '0;
-      term1 = '0;
-      if (i_present[0]) begin
-        term0 = place(i_prep[0].multiple[i_q[0][i]], i_prep[0].segment);
-      end
-      if (i_present[1]) begin
-        term1 = place(i_prep[1].multiple[i_q[1][i]], i_prep[1].segment);
-      end
-      updated[i] = accumulate(acc, term0, term1);
-      for (int p = 0; p < PIPES; p++) begin
-        if (i_present[p] && i_prep[p].a_inf) begin
-          if (i_q[p][i] == '0) begin
-            updated[i].nan = 1'b1;
-          end else if (i_prep[p].a_neg) begin
-            updated[i].ninf = 1'b1;
-          end else begin
-            updated[i].pinf = 1'b1;
-          end
-        end
-      end
+      acc             = fresh_r[0] ? '0 : work_r[0][i];
+      term0           = place(window_r[0][i], segment_r[0]);
+      term1           = place(window_r[1][i], segment_r[1]);
+      updated[i]      = accumulate(acc, term0, term1);
+      updated[i].nan  = updated[i].nan || flags_r[i].nan;
+      updated[i].pinf = updated[i].pinf || flags_r[i].pinf;
+      updated[i].ninf = updated[i].ninf || flags_r[i].ninf;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (i_step && i_rotate) begin
+    if (ctrl_r.step && ctrl_r.rotate) begin
       for (int c = 0; c < MAX_CHUNKS; c++) begin
-        if (c == 32'(i_chunks) - 1) begin
+        if (c == 32'(ctrl_r.chunks) - 1) begin
           work_r[c] <= updated;
-        end else if (c + 1 < MAX_CHUNKS && c < 32'(i_chunks) - 1) begin
+        end else if (c + 1 < MAX_CHUNKS && c < 32'(ctrl_r.chunks) - 1) begin
           work_r[c] <= work_r[c+1];
         end
       end
@@ -133,11 +210,11 @@ module evn_pool_acc
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       fresh_r <= '1;
-    end else if (i_step && i_rotate) begin
+    end else if (ctrl_r.step && ctrl_r.rotate) begin
       for (int c = 0; c < MAX_CHUNKS; c++) begin
-        if (c == 32'(i_chunks) - 1) begin
-          fresh_r[c] <= i_close;
-        end else if (c + 1 < MAX_CHUNKS && c < 32'(i_chunks) - 1) begin
+        if (c == 32'(ctrl_r.chunks) - 1) begin
+          fresh_r[c] <= ctrl_r.close;
+        end else if (c + 1 < MAX_CHUNKS && c < 32'(ctrl_r.chunks) - 1) begin
           fresh_r[c] <= fresh_r[c+1];
         end
       end
@@ -151,38 +228,30 @@ module evn_pool_acc
   acc_t bias_nxt;
 
   always_comb begin
-    logic [ACC_W-1:0] term0;
-    logic [ACC_W-1:0] term1;
-    term0    = i_present[0] ? i_prep[0].bias_term : '0;
-    term1    = i_present[1] ? i_prep[1].bias_term : '0;
     bias_nxt = bias_r;
-    if (i_step && i_first) begin
-      bias_nxt = accumulate(bias_r, term0, term1);
-      for (int p = 0; p < PIPES; p++) begin
-        if (i_present[p]) begin
-          bias_nxt.nan  = bias_nxt.nan || i_prep[p].row_nan;
-          bias_nxt.pinf = bias_nxt.pinf || (i_prep[p].c_inf && !i_prep[p].c_neg);
-          bias_nxt.ninf = bias_nxt.ninf || (i_prep[p].c_inf && i_prep[p].c_neg);
-        end
-      end
+    if (ctrl_r.step && ctrl_r.first) begin
+      bias_nxt      = accumulate(bias_r, bias_term_r[0], bias_term_r[1]);
+      bias_nxt.nan  = bias_nxt.nan || bias_flags_r.nan;
+      bias_nxt.pinf = bias_nxt.pinf || bias_flags_r.pinf;
+      bias_nxt.ninf = bias_nxt.ninf || bias_flags_r.ninf;
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       bias_r <= '0;
-    end else if (i_step && i_last && i_close) begin
+    end else if (ctrl_r.step && ctrl_r.last && ctrl_r.close) begin
       bias_r <= '0;
     end else begin
       bias_r <= bias_nxt;
     end
   end
 
-  assign o_bag_valid    = i_step && i_last && (i_keep || i_job_last);
-  assign o_bag.has_bag  = i_keep;
-  assign o_bag.job_end  = i_job_last;
-  assign o_bag.slot     = i_slot;
-  assign o_bag.beats    = i_beats;
+  assign o_bag_valid    = ctrl_r.step && ctrl_r.last && (ctrl_r.keep || ctrl_r.job_last);
+  assign o_bag.has_bag  = ctrl_r.keep;
+  assign o_bag.job_end  = ctrl_r.job_last;
+  assign o_bag.slot     = ctrl_r.slot;
+  assign o_bag.beats    = ctrl_r.beats;
   assign o_bag.bias_sum = bias_nxt;
 
   // ==========================================================================
@@ -195,7 +264,7 @@ module evn_pool_acc
   logic [DRAIN_CNT_W-1:0]                  drain_count_r;
   logic                                    drain_push;
 
-  assign drain_push = i_step && i_rotate && i_close && i_keep;
+  assign drain_push = ctrl_r.step && ctrl_r.rotate && ctrl_r.close && ctrl_r.keep;
 
   function automatic logic [DRAIN_PTR_W-1:0] drain_next(input logic [DRAIN_PTR_W-1:0] ptr);
     return (32'(ptr) == DRAIN_DEPTH - 1) ? '0 : ptr + DRAIN_PTR_W'(1);
@@ -240,7 +309,7 @@ module evn_pool_acc
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_drain_pop |-> drain_count_r != '0);
   a_chunks_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_step && i_rotate |-> i_chunks != '0 && 32'(i_chunks) <= MAX_CHUNKS);
+    ctrl_r.step && ctrl_r.rotate |-> ctrl_r.chunks != '0 && 32'(ctrl_r.chunks) <= MAX_CHUNKS);
 `endif
 
 endmodule
