@@ -12,7 +12,6 @@ module evn_pool_round
     output logic [FP16_W-1:0] o_half
 );
 
-  localparam int HALF_W = ACC_W / 2;
   localparam int MAG_W = 64;
   localparam int LZ_W = 7;
   localparam int SUB_LZ = 29;
@@ -38,13 +37,11 @@ module evn_pool_round
   endfunction
 
   // ==========================================================================
-  // Stage 1: four operands to two, low half added
+  // Stage 1: four operands to two, segments added apart
   // ==========================================================================
-  logic   [HALF_W-1:0] low_r;
-  logic                low_carry_r;
-  logic   [HALF_W-1:0] high_x_r;
-  logic   [HALF_W-1:0] high_y_r;
-  flags_t              flags_1_r;
+  logic   [SEGS-1:0][SEG_W-1:0] part_r;
+  logic   [SEGS-1:0]            part_carry_r;
+  flags_t                       flags_1_r;
 
   always_ff @(posedge i_clk) begin
     logic [ACC_W-1:0] a;
@@ -55,33 +52,40 @@ module evn_pool_round
     logic [ACC_W-1:0] c1;
     logic [ACC_W-1:0] x;
     logic [ACC_W-1:0] y;
-    logic [ HALF_W:0] low;
-    a   = i_element.value;
-    b   = carry_vector(i_element.carry);
-    c   = i_bias.value;
-    d   = carry_vector(i_bias.carry);
-    s1  = a ^ b ^ c;
-    c1  = ((a & b) | (a & c) | (b & c)) << 1;
-    x   = s1 ^ c1 ^ d;
-    y   = ((s1 & c1) | (s1 & d) | (c1 & d)) << 1;
-    low = (HALF_W + 1)'(x[HALF_W-1:0]) + (HALF_W + 1)'(y[HALF_W-1:0]);
-    low_r          <= low[HALF_W-1:0];
-    low_carry_r    <= low[HALF_W];
-    high_x_r       <= x[ACC_W-1:HALF_W];
-    high_y_r       <= y[ACC_W-1:HALF_W];
+    a  = i_element.value;
+    b  = carry_vector(i_element.carry);
+    c  = i_bias.value;
+    d  = carry_vector(i_bias.carry);
+    s1 = a ^ b ^ c;
+    c1 = ((a & b) | (a & c) | (b & c)) << 1;
+    x  = s1 ^ c1 ^ d;
+    y  = ((s1 & c1) | (s1 & d) | (c1 & d)) << 1;
+    for (int s = 0; s < SEGS; s++) begin
+      logic [SEG_W:0] part;
+      part = (SEG_W + 1)'(x[s*SEG_W+:SEG_W]) + (SEG_W + 1)'(y[s*SEG_W+:SEG_W]);
+      part_r[s]       <= part[SEG_W-1:0];
+      part_carry_r[s] <= part[SEG_W];
+    end
     flags_1_r.nan  <= i_element.nan || i_bias.nan;
     flags_1_r.pinf <= i_element.pinf || i_bias.pinf;
     flags_1_r.ninf <= i_element.ninf || i_bias.ninf;
   end
 
   // ==========================================================================
-  // Stage 2: high half
+  // Stage 2: segment carries
   // ==========================================================================
+  // A carry passes a segment that is all ones, so each segment only adds the
+  // carry that the segments below produce.
   logic   [ACC_W-1:0] total_r;
   flags_t             flags_2_r;
 
   always_ff @(posedge i_clk) begin
-    total_r   <= {high_x_r + high_y_r + HALF_W'(low_carry_r), low_r};
+    logic carry;
+    carry = 1'b0;
+    for (int s = 0; s < SEGS; s++) begin
+      total_r[s*SEG_W+:SEG_W] <= part_r[s] + SEG_W'(carry);
+      carry = part_carry_r[s] || (carry && part_r[s] == '1);
+    end
     flags_2_r <= flags_1_r;
   end
 
@@ -89,7 +93,8 @@ module evn_pool_round
   // Stage 3: magnitude
   // ==========================================================================
   // Anything at 2^16 or above overflows FP16, so only the low 64 bits of the
-  // magnitude are kept past this stage.
+  // magnitude are kept past this stage. The negation increments by segment,
+  // and the increment passes a segment whose sum bits are all zero.
   logic               neg_3_r;
   logic               over_3_r;
   logic   [MAG_W-1:0] mag_3_r;
@@ -97,8 +102,17 @@ module evn_pool_round
 
   always_ff @(posedge i_clk) begin
     logic [ACC_W-1:0] mag;
-    mag = total_r[ACC_W-1] ? (~total_r + ACC_W'(1)) : total_r;
-    neg_3_r   <= total_r[ACC_W-1];
+    logic             neg;
+    logic             increment;
+    neg       = total_r[ACC_W-1];
+    increment = neg;
+    for (int s = 0; s < SEGS; s++) begin
+      logic [SEG_W-1:0] segment;
+      segment = neg ? ~total_r[s*SEG_W+:SEG_W] : total_r[s*SEG_W+:SEG_W];
+      mag[s*SEG_W+:SEG_W] = segment + SEG_W'(increment);
+      increment = increment && (total_r[s*SEG_W+:SEG_W] == '0);
+    end
+    neg_3_r   <= neg;
     over_3_r  <= (mag[ACC_W-1:MAG_W] != '0);
     mag_3_r   <= mag[MAG_W-1:0];
     flags_3_r <= flags_2_r;
