@@ -82,7 +82,10 @@ module evn_amap
   // ==========================================================================
   // Issued writes are counted here and compared with the snapshot of pushed
   // window bursts taken at dispatch. The difference is tested as a signed
-  // value, so both counters may wrap.
+  // value, so both counters may wrap. The issue pulses are registered first,
+  // because they come from the channel's arbiter late in the cycle. The count
+  // then lags by one cycle, which can only hold a fence longer.
+  logic [NUM_CHANNELS-1:0]                                  wr_issued_r;
   logic [NUM_CHANNELS-1:0][   COUNTER_W-1:0]                issued_r;
   logic [       SLOTS-1:0][NUM_CHANNELS-1:0][COUNTER_W-1:0] snap_r;
   logic [       SLOTS-1:0][NUM_CHANNELS-1:0]                reached_r;
@@ -101,14 +104,16 @@ module evn_amap
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
+      wr_issued_r  <= '0;
       issued_r     <= '0;
       fence_r      <= '0;
       reached_r    <= '1;
       fence_wait_r <= '0;
     end else begin
       for (int c = 0; c < NUM_CHANNELS; c++) begin
-        issued_r[c] <= issued_r[c] + COUNTER_W'(i_wr_issued[c]);
+        issued_r[c] <= issued_r[c] + COUNTER_W'(wr_issued_r[c]);
       end
+      wr_issued_r <= i_wr_issued;
       for (int s = 0; s < SLOTS; s++) begin
         if (i_job_valid && (int'(i_job.slot) == s)) begin
           fence_r[s]   <= i_job.fence;

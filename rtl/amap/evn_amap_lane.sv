@@ -30,15 +30,18 @@ module evn_amap_lane
   localparam int PAGE_W = BURST_ADDR_W - COL_W;
   localparam int ROOM_W = COL_W + 1;
   localparam int PAGE_SIZE = 1 << COL_W;
+  localparam int STRIDE_HALF = STRIDE_W / 2;
 
   // ==========================================================================
   // Stage 1: index times stride
   // ==========================================================================
   // The product is kept modulo the burst address space, whose upper bits the
-  // address map ignores.
+  // address map ignores. Each half of the stride makes its own partial
+  // product, and the two are added with the base in stage 2.
   logic                      valid1_r;
   token_t                    tok1_r;
-  logic   [BURST_ADDR_W-1:0] product1_r;
+  logic   [BURST_ADDR_W-1:0] product_low1_r;
+  logic   [BURST_ADDR_W-1:0] product_high1_r;
   logic   [BURST_ADDR_W-1:0] base1_r;
   logic   [    NBURST_W-1:0] bursts1_r;
 
@@ -52,10 +55,14 @@ module evn_amap_lane
 
   always_ff @(posedge i_clk) begin
     if (i_valid) begin
-      tok1_r     <= i_tok;
-      product1_r <= BURST_ADDR_W'(i_tok.index[BURST_ADDR_W-1:0] * BURST_ADDR_W'(i_stride));
-      base1_r    <= i_base;
-      bursts1_r  <= i_bursts;
+      tok1_r <= i_tok;
+      product_low1_r  <= BURST_ADDR_W'(i_tok.index[BURST_ADDR_W-1:0]
+                                       * BURST_ADDR_W'(i_stride[STRIDE_HALF-1:0]));
+      product_high1_r <= BURST_ADDR_W'(i_tok.index[BURST_ADDR_W-1:0]
+                                       * BURST_ADDR_W'(i_stride[STRIDE_W-1:STRIDE_HALF]))
+                         << STRIDE_HALF;
+      base1_r <= i_base;
+      bursts1_r <= i_bursts;
     end
   end
 
@@ -78,7 +85,7 @@ module evn_amap_lane
   always_ff @(posedge i_clk) begin
     if (valid1_r) begin
       tok2_r    <= tok1_r;
-      addr2_r   <= base1_r + product1_r;
+      addr2_r   <= base1_r + product_low1_r + product_high1_r;
       bursts2_r <= bursts1_r;
     end
   end
