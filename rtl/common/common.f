@@ -1,3 +1,4 @@
+rtl/common/evn_csel_add.sv
 rtl/common/evn_fifo.sv
 rtl/common/evn_skid.sv
 rtl/common/evn_rr_arb.sv

@@ -67,6 +67,9 @@ module evn_fetch_stream
   localparam int ENTRY_W = SLOT_W + 1 + EXTRA_W + AXI_DATA_W;
   localparam int SETTLE = 4;
   localparam int MAX_LEN = 16;
+  localparam int PAGE_BEATS_W = 7;
+  localparam int PAGE_W = BEAT_ADDR_W - PAGE_BEATS_W;
+  localparam int ADD_PART_W = 16;
 
   typedef struct packed {
     logic [SLOT_W-1:0]     slot;
@@ -104,11 +107,16 @@ module evn_fetch_stream
   logic                   burst_full;
   logic                   done;
   logic [  BEAT_ADDR_W:0] diff;
+  logic [HOST_ADDR_W-1:0] start_byte;
+  logic [HOST_ADDR_W-1:0] end_byte;
+  logic [ PAGE_BEATS_W:0] beat_step;
+  logic [     PAGE_W-1:0] page_next;
 
   assign job_dead = i_dead[slot_r];
   assign to_page = 8'd128 - {1'b0, cur_beat_r[6:0]};
   assign len = ({3'b0, avail_r} > to_page) ? to_page[4:0] : avail_r;
-  assign room = (occ_r + OCC_W'(len)) <= OCC_W'(DEPTH);
+  // Room is kept for a full burst, so the request does not wait on its length
+  assign room = occ_r <= OCC_W'(DEPTH - MAX_LEN);
   assign grant = i_ar_grant && o_ar_valid;
   assign done = active_r && closed_r && !warm_r && (settle_r == '0) && !cooldown_r && avail_zero_r;
 
@@ -171,16 +179,65 @@ module evn_fetch_stream
   // ==========================================================================
   // The limit only grows, so a stale available count is never too large.
   // Only the first cycles after a start and the cycle after a grant wait.
-  assign diff = {1'b0, lim_beat_r} - {1'b0, cur_beat_r};
+  // The wide sums are split into carry-select parts to fit the cycle.
+  evn_csel_add #(
+      .WIDTH (BEAT_ADDR_W + 1),
+      .PART_W(ADD_PART_W)
+  ) u_diff (
+      .i_a    ({1'b0, lim_beat_r}),
+      .i_b    (~{1'b0, cur_beat_r}),
+      .i_carry(1'b1),
+      .o_sum  (diff),
+      .o_carry()
+  );
+
+  evn_csel_add #(
+      .WIDTH (HOST_ADDR_W),
+      .PART_W(ADD_PART_W)
+  ) u_start_byte (
+      .i_a    (base_r),
+      .i_b    (HOST_ADDR_W'(start_pos_r) << ELEM_SHIFT),
+      .i_carry(1'b0),
+      .o_sum  (start_byte),
+      .o_carry()
+  );
+
+  evn_csel_add #(
+      .WIDTH (HOST_ADDR_W),
+      .PART_W(ADD_PART_W)
+  ) u_end_byte (
+      .i_a    (base_r),
+      .i_b    (HOST_ADDR_W'(limit_pos_r) << ELEM_SHIFT),
+      .i_carry(1'b0),
+      .o_sum  (end_byte),
+      .o_carry()
+  );
+
+  // A burst never crosses a page, so only the page number takes a carry
+  evn_csel_add #(
+      .WIDTH (PAGE_W),
+      .PART_W(ADD_PART_W)
+  ) u_page_next (
+      .i_a    (cur_beat_r[BEAT_ADDR_W-1:PAGE_BEATS_W]),
+      .i_b    ('0),
+      .i_carry(1'b1),
+      .o_sum  (page_next),
+      .o_carry()
+  );
+
+  assign beat_step = {1'b0, cur_beat_r[PAGE_BEATS_W-1:0]} + (PAGE_BEATS_W + 1)'(len);
 
   always_ff @(posedge i_clk) begin
     if (load_cur_r) begin
-      cur_beat_r <= BEAT_ADDR_W'((base_r + (HOST_ADDR_W'(start_pos_r) << ELEM_SHIFT)) >> 5);
+      cur_beat_r <= BEAT_ADDR_W'(start_byte >> 5);
     end else if (grant) begin
-      cur_beat_r <= cur_beat_r + BEAT_ADDR_W'(len);
+      cur_beat_r <= {
+        beat_step[PAGE_BEATS_W] ? page_next : cur_beat_r[BEAT_ADDR_W-1:PAGE_BEATS_W],
+        beat_step[PAGE_BEATS_W-1:0]
+      };
     end
-    end_byte_r <= base_r + (HOST_ADDR_W'(limit_pos_r) << ELEM_SHIFT);
-    any_r      <= (limit_pos_r != start_pos_r);
+    end_byte_r <= end_byte;
+    any_r <= (limit_pos_r != start_pos_r);
     // An empty range fetches nothing, even from an unaligned start
     lim_beat_r <= end_byte_r[HOST_ADDR_W-1:5] +
                   BEAT_ADDR_W'(closed_r && any_r && (end_byte_r[4:0] != 5'd0));
@@ -348,18 +405,28 @@ module evn_fetch_stream
   // ==========================================================================
   // Beats owed per slot
   // ==========================================================================
+  // A beat leaving the window is taken off a cycle later, because the pop
+  // comes late from the consumer. The slot only stays busy a cycle longer.
   logic [JOB_SLOTS-1:0][BUSY_W-1:0] owed_r;
+  logic                             shifted_r;
+  logic [   SLOT_W-1:0]             shifted_slot_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      owed_r <= '0;
+      owed_r    <= '0;
+      shifted_r <= 1'b0;
     end else begin
+      shifted_r <= shift;
       for (int s = 0; s < JOB_SLOTS; s++) begin
         owed_r[s] <= owed_r[s] +
                      ((grant && (slot_r == SLOT_W'(s))) ? BUSY_W'(len) : '0) -
-                     BUSY_W'(shift && (win_r[0].slot == SLOT_W'(s)));
+                     BUSY_W'(shifted_r && (shifted_slot_r == SLOT_W'(s)));
       end
     end
+  end
+
+  always_ff @(posedge i_clk) begin
+    shifted_slot_r <= win_r[0].slot;
   end
 
   always_comb begin

@@ -257,8 +257,21 @@ module evn_outwr
     end
   end
 
+  logic [HOST_ADDR_W-1:0] cq_addr;
+
+  evn_csel_add #(
+      .WIDTH (HOST_ADDR_W),
+      .PART_W(16)
+  ) u_cq_addr (
+      .i_a    (i_cq_base),
+      .i_b    ({{(HOST_ADDR_W - RING_W - 5) {1'b0}}, cq_wr_r, 5'b0}),
+      .i_carry(1'b0),
+      .o_sum  (cq_addr),
+      .o_carry()
+  );
+
   always_ff @(posedge i_clk) begin
-    cq_addr_r <= i_cq_base + {{(HOST_ADDR_W - RING_W - 5) {1'b0}}, cq_wr_r, 5'b0};
+    cq_addr_r <= cq_addr;
   end
 
   // ==========================================================================
@@ -389,6 +402,22 @@ module evn_outwr
     end
   end
 
+  // Next vector address of each slot
+  logic [JOB_SLOTS-1:0][HOST_ADDR_W-1:0] vec_addr_next;
+
+  for (genvar s = 0; s < JOB_SLOTS; s++) begin : g_vec_addr
+    evn_csel_add #(
+        .WIDTH (HOST_ADDR_W),
+        .PART_W(16)
+    ) u_vec_addr (
+        .i_a    (vec_addr_r[s]),
+        .i_b    (HOST_ADDR_W'({dim_r[s], 1'b0})),
+        .i_carry(1'b0),
+        .o_sum  (vec_addr_next[s]),
+        .o_carry()
+    );
+  end
+
   always_ff @(posedge i_clk) begin
     for (int s = 0; s < JOB_SLOTS; s++) begin
       if (i_job_valid && (i_job.slot == SLOT_W'(s))) begin
@@ -397,7 +426,7 @@ module evn_outwr
         tag_r[s]        <= i_job.job_tag;
         ring_index_r[s] <= i_job.ring_index;
       end else if (vec_step && vec_start && (vslot == SLOT_W'(s))) begin
-        vec_addr_r[s] <= vec_addr_r[s] + HOST_ADDR_W'({dim_r[s], 1'b0});
+        vec_addr_r[s] <= vec_addr_next[s];
       end
     end
   end

@@ -2,6 +2,9 @@
 // evn_ring.sv : descriptor ring fetch, checks and job dispatch
 // ============================================================================
 
+// Unused outputs of shared modules are left open on purpose
+/* verilator lint_off PINCONNECTEMPTY */
+
 module evn_ring
   import evn_pkg::*;
   import evn_host_pkg::*;
@@ -77,8 +80,21 @@ module evn_ring
   assign o_ring_head = head_r;
 
   // The address register trails the fetch pointer by a cycle
+  logic [HOST_ADDR_W-1:0] desc_addr;
+
+  evn_csel_add #(
+      .WIDTH (HOST_ADDR_W),
+      .PART_W(16)
+  ) u_desc_addr (
+      .i_a    (i_ring_base),
+      .i_b    ({{(HOST_ADDR_W - RING_W - 6) {1'b0}}, fetch_ptr_r, 6'b0}),
+      .i_carry(1'b0),
+      .o_sum  (desc_addr),
+      .o_carry()
+  );
+
   always_ff @(posedge i_clk) begin
-    desc_addr_r <= i_ring_base + {{(HOST_ADDR_W - RING_W - 6) {1'b0}}, fetch_ptr_r, 6'b0};
+    desc_addr_r <= desc_addr;
   end
 
   // ==========================================================================
@@ -317,3 +333,5 @@ module evn_ring
 `endif
 
 endmodule
+
+/* verilator lint_on PINCONNECTEMPTY */

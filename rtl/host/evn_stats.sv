@@ -32,6 +32,7 @@ module evn_stats
   // ==========================================================================
   // Cycle counter
   // ==========================================================================
+  // The halves count apart, the high half when the low half is all ones
   logic [63:0] cycles_r;
 
   always_ff @(posedge i_clk) begin
@@ -40,7 +41,8 @@ module evn_stats
     end else if (i_clear) begin
       cycles_r <= '0;
     end else begin
-      cycles_r <= cycles_r + 64'd1;
+      cycles_r[31:0]  <= cycles_r[31:0] + 32'd1;
+      cycles_r[63:32] <= cycles_r[63:32] + 32'(&cycles_r[31:0]);
     end
   end
 
