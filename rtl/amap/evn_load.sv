@@ -55,6 +55,7 @@ module evn_load
   localparam int AW_W = AXI_ID_W + BURST_ADDR_W + 8 + 1;
   localparam int AR_W = AXI_ID_W + 8;
   localparam int B_W = AXI_ID_W + 2;
+  localparam int COUNT_HALF = COUNTER_W / 2;
 
   typedef struct packed {
     logic [AXI_ID_W-1:0]     id;
@@ -212,8 +213,11 @@ module evn_load
       for (int c = 0; c < NUM_CHANNELS; c++) begin
         credit_r[c]    <= credit_r[c] - CREDIT_W'(push[c]) + CREDIT_W'(i_wr_credit[c]);
         credit_nz_r[c] <= (credit_r[c] - CREDIT_W'(push[c]) + CREDIT_W'(i_wr_credit[c])) != '0;
+        // The halves count apart, the high half when the low half is all ones
         if (wr_valid_r[c]) begin
-          enq_count_r[c] <= enq_count_r[c] + COUNTER_W'(1);
+          enq_count_r[c][COUNT_HALF-1:0] <= enq_count_r[c][COUNT_HALF-1:0] + COUNT_HALF'(1);
+          enq_count_r[c][COUNTER_W-1:COUNT_HALF] <= enq_count_r[c][COUNTER_W-1:COUNT_HALF]
+              + (COUNTER_W - COUNT_HALF)'(&enq_count_r[c][COUNT_HALF-1:0]);
         end
       end
     end
