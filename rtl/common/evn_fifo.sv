@@ -68,7 +68,15 @@ module evn_fifo #(
       end
     end
 
-    assign o_pop_data = mem_r[rd_ptr_r];
+    // The pointer can hold values past a depth that is not a power of two
+    always_comb begin
+      o_pop_data = mem_r[0];
+      for (int i = 1; i < DEPTH; i++) begin
+        if (rd_ptr_r == PTR_W'(i)) begin
+          o_pop_data = mem_r[i];
+        end
+      end
+    end
 
   end else begin : g_ram
 

@@ -59,7 +59,6 @@ module evn_ram_1r1w #(
     logic [MACRO_ADDR_W-1:0]            tile_raddr;
     logic [       SEL_W-1:0]            wsel;
     logic [       SEL_W-1:0]            rsel;
-    logic [       SEL_W-1:0]            rsel_r;
     logic [       PAD_W-1:0]            wdata_pad;
     logic [ DEPTH_TILES-1:0][PAD_W-1:0] tile_rdata;
     logic [ DEPTH_TILES-1:0]            tile_wen;
@@ -75,12 +74,6 @@ module evn_ram_1r1w #(
     end else begin : g_no_sel
       assign wsel = '0;
       assign rsel = '0;
-    end
-
-    always_ff @(posedge i_clk) begin
-      if (i_ren) begin
-        rsel_r <= rsel;
-      end
     end
 
     for (genvar d = 0; d < DEPTH_TILES; d++) begin : g_depth
@@ -127,7 +120,20 @@ module evn_ram_1r1w #(
       end
     end
 
-    assign o_rdata = WIDTH'(tile_rdata[rsel_r]);
+    // Output select of a read that spans tiles
+    if (DEPTH_TILES > 1) begin : g_rsel
+      logic [SEL_W-1:0] rsel_r;
+
+      always_ff @(posedge i_clk) begin
+        if (i_ren) begin
+          rsel_r <= rsel;
+        end
+      end
+
+      assign o_rdata = WIDTH'(tile_rdata[rsel_r]);
+    end else begin : g_one_tile
+      assign o_rdata = WIDTH'(tile_rdata[0]);
+    end
 
   end
 
