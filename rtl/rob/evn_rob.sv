@@ -2,6 +2,9 @@
 // evn_rob.sv : reorder buffer
 // ============================================================================
 
+// Unused outputs of shared modules are left open on purpose
+/* verilator lint_off PINCONNECTEMPTY */
+
 module evn_rob
   import evn_pkg::*;
 #(
@@ -41,6 +44,7 @@ module evn_rob
   localparam int WIN_CNT_W = $clog2(WIN_DEPTH + 1);
   localparam int LQ_DEPTH = 8;
   localparam int LQ_CNT_W = $clog2(LQ_DEPTH + 1);
+  localparam int LQ_PTR_W = $clog2(LQ_DEPTH);
   localparam int OUT_DEPTH = 3;
   localparam int OUT_CNT_W = $clog2(OUT_DEPTH + 1);
   localparam int TOK_LANES_W = NBURST_W + 1;
@@ -223,6 +227,8 @@ module evn_rob
       .i_push_data (win_push),
       .i_pop_count (win_pop_count),
       .o_head_data (win_head_raw),
+      .o_entries   (),
+      .o_head      (),
       .o_count     (win_count)
   );
 
@@ -342,6 +348,8 @@ module evn_rob
   // ==========================================================================
   logic  [     LANES-1:0][LANE_W-1:0] lq_head_raw;
   lane_t [     LANES-1:0]             lq_head;
+  logic  [  LQ_DEPTH-1:0][LANE_W-1:0] lq_entries_raw;
+  logic  [  LQ_PTR_W-1:0]             lq_head_ptr;
   logic  [LANE_CNT_W-1:0]             issue_count;
 
   evn_rob_queue #(
@@ -355,6 +363,8 @@ module evn_rob
       .i_push_data (plan_lane),
       .i_pop_count (issue_count),
       .o_head_data (lq_head_raw),
+      .o_entries   (lq_entries_raw),
+      .o_head      (lq_head_ptr),
       .o_count     (lq_count)
   );
 
@@ -406,18 +416,33 @@ module evn_rob
 
   assign out_room = (OUT_CNT_W'(out_count) + OUT_CNT_W'(read_valid_r) < OUT_CNT_W'(OUT_DEPTH));
 
+  // Every queue entry looks up its line, so the head pointer only selects
+  // one bit per lane and stays out of the line valid lookup.
+  logic [LQ_DEPTH-1:0] entry_ok;
+
+  always_comb begin
+    for (int k = 0; k < LQ_DEPTH; k++) begin
+      // Only the line fields of an entry are read here
+      /* verilator lint_off UNUSEDSIGNAL */
+      lane_t entry;
+      /* verilator lint_on UNUSEDSIGNAL */
+      logic  line_ok;
+      entry   = lq_entries_raw[k];
+      line_ok = 1'b0;
+      for (int c = 0; c < NUM_CHANNELS; c++) begin
+        if (entry.ch == CH_W'(c)) begin
+          line_ok = line_valid_r[c][entry.line];
+        end
+      end
+      entry_ok[k] = !entry.has_line || line_ok;
+    end
+  end
+
   always_comb begin
     logic ahead;
     ahead = out_room;
     for (int j = 0; j < LANES; j++) begin
-      logic line_ok;
-      line_ok = 1'b0;
-      for (int c = 0; c < NUM_CHANNELS; c++) begin
-        if (lq_head[j].ch == CH_W'(c)) begin
-          line_ok = line_valid_r[c][lq_head[j].line];
-        end
-      end
-      lane_ready[j] = (LQ_CNT_W'(j) < lq_count) && (!lq_head[j].has_line || line_ok);
+      lane_ready[j] = (LQ_CNT_W'(j) < lq_count) && entry_ok[lq_head_ptr+LQ_PTR_W'(j)];
       ahead         = ahead && lane_ready[j];
       lane_issue[j] = ahead;
     end
@@ -651,3 +676,5 @@ module evn_rob
 `endif
 
 endmodule
+
+/* verilator lint_on PINCONNECTEMPTY */

@@ -13,6 +13,8 @@ module evn_rob_queue #(
     input  logic [          PORTS-1:0][WIDTH-1:0] i_push_data,
     input  logic [$clog2(PORTS+1)-1:0]            i_pop_count,
     output logic [          PORTS-1:0][WIDTH-1:0] o_head_data,
+    output logic [          DEPTH-1:0][WIDTH-1:0] o_entries,
+    output logic [  $clog2(DEPTH)-1:0]            o_head,
     output logic [$clog2(DEPTH+1)-1:0]            o_count
 );
 
@@ -57,7 +59,9 @@ module evn_rob_queue #(
     end
   end
 
-  assign o_count = count_r;
+  assign o_entries = mem_r;
+  assign o_head    = head_r;
+  assign o_count   = count_r;
 
   // ==========================================================================
   // Assertions
