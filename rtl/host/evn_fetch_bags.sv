@@ -186,7 +186,19 @@ module evn_fetch_bags
 
   assign bf_off_ok = off_head_valid && (off_head_slot == bf_slot_r);
   assign bf_off    = off_head_data[bf_lane_r*32+:32];
-  assign bf_diff   = {1'b0, bf_off} - {1'b0, bf_prev_r};
+
+  // The bag length check sits in front of the offset pop, so the difference
+  // is taken by a carry-select adder
+  evn_csel_add #(
+      .WIDTH (33),
+      .PART_W(8)
+  ) u_bf_diff (
+      .i_a    ({1'b0, bf_off}),
+      .i_b    (~{1'b0, bf_prev_r}),
+      .i_carry(1'b1),
+      .o_sum  (bf_diff),
+      .o_carry()
+  );
 
   always_comb begin
     bf_state_n   = bf_state_r;

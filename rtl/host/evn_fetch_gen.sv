@@ -309,6 +309,18 @@ module evn_fetch_gen
   end_code_e              end_code;
   logic      [SLOT_W-1:0] done_slot;
 
+  // The sums of the position and skip count are formed ahead of the row
+  // decode, which only selects among them.
+  logic      [      31:0] pos_plus1;
+  logic      [      31:0] pos_plus2;
+  logic      [      31:0] skips_plus1;
+  logic      [      31:0] skips_plus2;
+
+  assign pos_plus1   = pos_r + 32'd1;
+  assign pos_plus2   = pos_r + 32'd2;
+  assign skips_plus1 = skips_r + 32'd1;
+  assign skips_plus2 = skips_r + 32'd2;
+
   always_comb begin
     state_n      = state_r;
     pos_n        = pos_r;
@@ -383,11 +395,15 @@ module evn_fetch_gen
             end
           end else begin
             // Skips
-            skips_n = skips_r + 32'(skip0) + 32'(skip1);
+            if (skip0 && skip1) begin
+              skips_n = skips_plus2;
+            end else if (skip0 || skip1) begin
+              skips_n = skips_plus1;
+            end
             if (!skipped_r && skip0) begin
               first_skip_n = pos_r;
             end else if (!skipped_r && skip1) begin
-              first_skip_n = pos_r + 32'd1;
+              first_skip_n = pos_plus1;
             end
             skipped_n = skipped_r || skip0 || skip1;
 
@@ -399,7 +415,7 @@ module evn_fetch_gen
             if (abort1) begin
               kill        = 1'b1;
               status_n    = err1 ? ST_ABORT_READ : ST_ABORT_INDEX;
-              abort_pos_n = pos_r + 32'd1;
+              abort_pos_n = pos_plus1;
               rem_n       = '0;
               if (l1_first) begin
                 k1      = L_LAST;
@@ -409,9 +425,13 @@ module evn_fetch_gen
                 state_n = G_LAST;
               end
             end else begin
-              rem_n   = ok1 ? rem1 : rem0;
-              n_rows  = 2'(row0) + 2'(row1);
-              pos_n   = pos_r + 32'(n_rows);
+              rem_n  = ok1 ? rem1 : rem0;
+              n_rows = 2'(row0) + 2'(row1);
+              if (n_rows == 2'd2) begin
+                pos_n = pos_plus2;
+              end else if (n_rows == 2'd1) begin
+                pos_n = pos_plus1;
+              end
               job_end = (l0_kind == L_LAST) || (ok1 && (l1_kind == L_LAST));
 
               // Index beats
