@@ -39,6 +39,11 @@ module evn_pool_acc
   // ==========================================================================
   // Three operands are compressed, then each 26-bit segment adds on its own
   // with the carry that the segment below produced in the previous update.
+  // The upper half of a segment is added for both carries from the lower
+  // half, so the segment add takes one half's carry chain and a select.
+  localparam int HALF_W = SEG_W / 2;
+  localparam int UPPER_W = SEG_W - HALF_W;
+
   function automatic acc_t accumulate(input acc_t acc, input logic [ACC_W-1:0] term0,
                                       input logic [ACC_W-1:0] term1);
     logic [ACC_W-1:0] sum_bits;
@@ -48,11 +53,19 @@ module evn_pool_acc
     carry_bits = ((acc.value & term0) | (acc.value & term1) | (term0 & term1)) << 1;
     result     = acc;
     for (int s = 0; s < SEGS; s++) begin
-      logic [SEG_W:0] seg;
-      logic           carry_in;
+      logic [  SEG_W:0] seg;
+      logic [ HALF_W:0] lower;
+      logic [UPPER_W:0] upper0;
+      logic [UPPER_W:0] upper1;
+      logic             carry_in;
       carry_in = (s == 0) ? 1'b0 : acc.carry[s];
-      seg = (SEG_W + 1)'(sum_bits[s*SEG_W+:SEG_W]) + (SEG_W + 1)'(carry_bits[s*SEG_W+:SEG_W])
-          + (SEG_W + 1)'(carry_in);
+      lower = (HALF_W + 1)'(sum_bits[s*SEG_W+:HALF_W]) + (HALF_W + 1)'(carry_bits[s*SEG_W+:HALF_W])
+            + (HALF_W + 1)'(carry_in);
+      upper0 = (UPPER_W + 1)'(sum_bits[s*SEG_W+HALF_W+:UPPER_W])
+             + (UPPER_W + 1)'(carry_bits[s*SEG_W+HALF_W+:UPPER_W]);
+      upper1 = (UPPER_W + 1)'(sum_bits[s*SEG_W+HALF_W+:UPPER_W])
+             + (UPPER_W + 1)'(carry_bits[s*SEG_W+HALF_W+:UPPER_W]) + (UPPER_W + 1)'(1);
+      seg = {lower[HALF_W] ? upper1 : upper0, lower[HALF_W-1:0]};
       result.value[s*SEG_W+:SEG_W] = seg[SEG_W-1:0];
       if (s < SEGS - 1) begin
         result.carry[s+1] = seg[SEG_W];
@@ -84,6 +97,8 @@ module evn_pool_acc
   // ==========================================================================
   // The multiple selected by each nibble is registered ahead of the add, and
   // the step controls are delayed with it. An absent row selects a zero window.
+  // Every element keeps its own copy of the segments, because one register
+  // would drive the placement of all 128 elements.
   typedef struct packed {
     logic                step;
     logic                rotate;
@@ -105,7 +120,7 @@ module evn_pool_acc
 
   control_t                                                  ctrl_r;
   logic     [      PIPES-1:0][CHUNK_ELEMS-1:0][WINDOW_W-1:0] window_r;
-  logic     [      PIPES-1:0][            1:0]               segment_r;
+  logic     [      PIPES-1:0][CHUNK_ELEMS-1:0][         1:0] segment_r;
   flags_t   [CHUNK_ELEMS-1:0]                                flags_r;
   logic     [      PIPES-1:0][      ACC_W-1:0]               bias_term_r;
   flags_t                                                    bias_flags_r;
@@ -132,10 +147,10 @@ module evn_pool_acc
 
   always_ff @(posedge i_clk) begin
     for (int p = 0; p < PIPES; p++) begin
-      segment_r[p]   <= i_prep[p].segment;
       bias_term_r[p] <= i_present[p] ? i_prep[p].bias_term : '0;
       for (int i = 0; i < CHUNK_ELEMS; i++) begin
-        window_r[p][i] <= i_present[p] ? i_prep[p].multiple[i_q[p][i]] : '0;
+        window_r[p][i]  <= i_present[p] ? i_prep[p].multiple[i_q[p][i]] : '0;
+        segment_r[p][i] <= i_prep[p].segment;
       end
     end
   end
@@ -186,8 +201,8 @@ module evn_pool_acc
       logic [ACC_W-1:0] term0;
       logic [ACC_W-1:0] term1;
       acc             = fresh_r[0] ? '0 : work_r[0][i];
-      term0           = place(window_r[0][i], segment_r[0]);
-      term1           = place(window_r[1][i], segment_r[1]);
+      term0           = place(window_r[0][i], segment_r[0][i]);
+      term1           = place(window_r[1][i], segment_r[1][i]);
       updated[i]      = accumulate(acc, term0, term1);
       updated[i].nan  = updated[i].nan || flags_r[i].nan;
       updated[i].pinf = updated[i].pinf || flags_r[i].pinf;
