@@ -32,17 +32,34 @@ module evn_stats
   // ==========================================================================
   // Cycle counter
   // ==========================================================================
-  // The halves count apart, the high half when the low half is all ones
-  logic [63:0] cycles_r;
+  // The counter runs in 16-bit pieces. Each piece keeps a flag that it is all
+  // ones, registered with it, so a piece increments when the flags of every
+  // piece below are set and no carry ripples across pieces.
+  localparam int PIECE_W = 16;
+  localparam int PIECES = 64 / PIECE_W;
+
+  logic [      63:0] cycles_r;
+  logic [PIECES-1:0] ones_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       cycles_r <= '0;
+      ones_r   <= '0;
     end else if (i_clear) begin
       cycles_r <= '0;
+      ones_r   <= '0;
     end else begin
-      cycles_r[31:0]  <= cycles_r[31:0] + 32'd1;
-      cycles_r[63:32] <= cycles_r[63:32] + 32'(&cycles_r[31:0]);
+      for (int k = 0; k < PIECES; k++) begin
+        logic [PIECE_W-1:0] piece;
+        logic               carry;
+        carry = 1'b1;
+        for (int j = 0; j < k; j++) begin
+          carry = carry && ones_r[j];
+        end
+        piece = cycles_r[k*PIECE_W+:PIECE_W] + PIECE_W'(carry);
+        cycles_r[k*PIECE_W+:PIECE_W] <= piece;
+        ones_r[k] <= (piece == '1);
+      end
     end
   end
 
