@@ -127,6 +127,8 @@ module evn_latency
   // ==========================================================================
   // Stamp table
   // ==========================================================================
+  // Every return reads its line, so the flag lookup stays off the RAM's
+  // enable. Only a read whose flag was set goes on to the latency stage.
   logic [LAT_W-1:0] stamp;
 
   evn_ram_1r1w #(
@@ -137,7 +139,7 @@ module evn_latency
     .i_wen   (acc_valid_r),
     .i_waddr (acc_line_r),
     .i_wdata (acc_stamp_r),
-    .i_ren   (ret_last),
+    .i_ren   (ret_valid_r),
     .i_raddr (ret_line_r),
     .o_rdata (stamp)
   );
@@ -163,7 +165,7 @@ module evn_latency
   end
 
   always_ff @(posedge i_clk) begin
-    if (ret_last) begin
+    if (ret_valid_r) begin
       read_time_r  <= ret_time_r;
       read_width_r <= ret_width_r;
     end
