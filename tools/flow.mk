@@ -47,10 +47,11 @@ SYNTH_DONT_USE ?= *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
 SYNTH_THREADS  ?= 4
 SYNTH_SCRIPT   := tools/synth.tcl
 
-# $(call synth_cmd,OUT_DIR,SDC,FILELIST,PARAMS): PARAMS as NAME=VALUE words
+# $(call synth_cmd,OUT_DIR,SDC,FILELIST,TOP,PARAMS[,THREADS]): PARAMS as
+# NAME=VALUE words
 synth_cmd = SYNTH_LIBS='$(SYNTH_LIBS)' SYNTH_DONT_USE='$(SYNTH_DONT_USE)' \
-            SYNTH_THREADS=$(SYNTH_THREADS) \
-            gatesyn $(SYNTH_SCRIPT) $(1) $(2) $(3) $(4)
+            SYNTH_THREADS=$(or $(6),$(SYNTH_THREADS)) \
+            gatesyn $(SYNTH_SCRIPT) $(1) $(2) $(3) $(4) $(5)
 
 # $(call synth_report_cmd,NAME=FOLDER..,OUTPUT,EXTRA_OPTIONS)
 synth_report_cmd = python3 tools/synth_report.py $(1) --output $(2) $(3)
@@ -71,16 +72,11 @@ synth_units_report_cmd = python3 tools/synth_units_report.py $(1) --output $(2)
 # ============================================================================
 # Layout
 # ============================================================================
-# Each block is synthesized alone, then laid out by the stock flow with the
-# router in place of openroad. Given SYNTH_NETLIST_FILES, the flow's
+# Each block is synthesized alone by synth_cmd, then laid out by the stock
+# flow with the router in place of openroad. Given SYNTH_NETLIST_FILES, the flow's
 # synthesis step only copies the block's netlist and the SDC.
 PNR_EXE   ?= $(shell command -v laypnr)
 PNR_CORES ?= 3
-
-# $(call block_synth_cmd,OUT_DIR,SDC,FILELIST,TOP,PARAMS)
-block_synth_cmd = SYNTH_LIBS='$(SYNTH_LIBS)' SYNTH_DONT_USE='$(SYNTH_DONT_USE)' \
-                  SYNTH_THREADS=$(PNR_CORES) \
-                  gatesyn tools/block_synth.tcl $(1) $(2) $(3) $(4) $(5)
 
 # $(call pnr_flow_cmd,WORK_HOME,CONFIG,TOP,NETLIST,UTILIZATION)
 pnr_flow_cmd = $(MAKE) -f $(FLOW_HOME)/Makefile \

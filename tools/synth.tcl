@@ -1,21 +1,22 @@
 # ============================================================================
-# synth.tcl : gatesyn synthesis of evn_top for ASAP7, slow corner
+# synth.tcl : gatesyn synthesis for ASAP7, slow corner
 # ============================================================================
-# gatesyn tools/synth.tcl OUT_DIR SDC FILE_LIST [NAME=VALUE ..]
+# gatesyn tools/synth.tcl OUT_DIR SDC FILE_LIST TOP [NAME=VALUE ..]
+# Serves the whole design (TOP evn_top) and each block of the layout alone.
 # Libraries come from SYNTH_LIBS (standard cells first, macros last) and the
-# barred cells from SYNTH_DONT_USE.
+# barred cells from SYNTH_DONT_USE. Writes OUT_DIR/TOP.v and the reports.
 
 # ============================================================================
 # Arguments
 # ============================================================================
-if {[llength $argv] < 3} {
-  error "usage: synth.tcl OUT_DIR SDC FILE_LIST \[NAME=VALUE ..\]"
+if {[llength $argv] < 4} {
+  error "usage: synth.tcl OUT_DIR SDC FILE_LIST TOP \[NAME=VALUE ..\]"
 }
 set out_dir   [lindex $argv 0]
 set sdc_file  [lindex $argv 1]
 set file_list [lindex $argv 2]
-set params    [lrange $argv 3 end]
-set top       evn_top
+set top       [lindex $argv 3]
+set params    [lrange $argv 4 end]
 
 # File lists hold one file or one nested -f per line
 proc expand_list {path} {

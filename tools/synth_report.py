@@ -36,9 +36,10 @@ RE_STARTPOINT = re.compile(r"^Startpoint (\S+), (.+)$")
 RE_STAGE = re.compile(r"^ +(-?[0-9.]+) +(-?[0-9.]+) ([v^]) +([0-9]+) +([0-9.]+) +([0-9.]+) +"
                       r"(\S+) -> (\S+) \((\S+)\) (\S+)$")
 RE_PORT_STAGE = re.compile(r"^ +(-?[0-9.]+) +(-?[0-9.]+) ([v^]) +([0-9]+) +([0-9.]+) +([0-9.]+) +"
-                           r"(\S+)(?: \((\S+)\))?$")
+                           r"(\S+)(?: \((\S+)\))?(?: (\S+))?$")
 RE_ARRIVAL = re.compile(r"^ +([0-9.]+) +arrival at (\S+) \((\S+)\)$")
 RE_REQUIRED = re.compile(r"^ +(-?[0-9.]+) +required$")
+RE_INPUT_DELAY = re.compile(r"^ +([0-9.]+) +([0-9.]+) +input delay and latency$")
 RE_SLACK = re.compile(r"^ +(-?[0-9.]+) +slack \((met|violated)\)$")
 RE_HEADER = re.compile(r"^ +delay +time +fanout +load +slew +pins \(cell\) net$")
 RE_ESTIMATE = re.compile(r"\[FLOW-040\] ([0-9]+) cells, ([0-9]+) of them registers, area ([0-9.]+); "
@@ -174,7 +175,8 @@ def read_paths(folder):
         if match:
             current["start"] = match.group(1)
             continue
-        if RE_HEADER.match(line) or RE_REQUIRED.match(line) or RE_ARRIVAL.match(line):
+        if (RE_HEADER.match(line) or RE_REQUIRED.match(line) or RE_ARRIVAL.match(line)
+                or RE_INPUT_DELAY.match(line)):
             continue
         match = RE_STAGE.match(line)
         if match:
