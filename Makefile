@@ -75,6 +75,7 @@ elab-%: FORCE
 # Synthesis, outside CI
 # ============================================================================
 SYNTH_SDC     := syn/evn.sdc
+SYNTH_TOP     ?= evn_top
 SYNTH_SOURCES := $(wildcard rtl/*/*.sv rtl/*/*.f) $(RTL_F) $(SYNTH_SDC) $(SYNTH_SCRIPT)
 SYNTH_RESULTS := $(addprefix $(BUILD)/synth/,$(addsuffix /results.rpt,$(BUILDS)))
 SYNTH_BUILDS  := $(foreach name,$(BUILDS),$(name)=$(BUILD)/synth/$(name))
@@ -90,7 +91,7 @@ synth-timing: $(SYNTH_RESULTS)
 $(BUILD)/synth/%/results.rpt: $(SYNTH_SOURCES)
 	@mkdir -p $(@D)
 	@start=$$(date +%s); \
-	if $(call synth_cmd,$(@D),$(SYNTH_SDC),$(RTL_F),$(patsubst -G%,%,$($*_PARAMS))) \
+	if $(call synth_cmd,$(@D),$(SYNTH_SDC),$(RTL_F),$(SYNTH_TOP),$(patsubst -G%,%,$($*_PARAMS))) \
 	     > $(@D)/synth.log 2>&1; then \
 	  echo "elapsed_s $$(( $$(date +%s) - start ))" > $(@D)/runtime.rpt; \
 	  echo "synthesis $*: done in $$(( $$(date +%s) - start )) s"; \
@@ -149,35 +150,60 @@ outwr_PNR_TOP      := evn_outwr
 stats_PNR_TOP      := evn_stats
 stats_PNR_PARAMS   := NUM_CHANNELS=1 NUM_BANKS=16
 pool_prep_PNR_TOP  := evn_pool_prep
+pool_out_PNR_TOP   := evn_pool_out
 
 PNR_RESULTS := $(foreach block,$(PNR_BLOCKS),$(BUILD)/pnr/$(block)/flow.rpt \
                  $(BUILD)/pnr/$(block)/eq/result.rpt)
 PNR_LIST    := $(foreach block,$(PNR_BLOCKS),$(block)=$(BUILD)/pnr/$(block))
 
 .PHONY: pnr
-.PRECIOUS: $(BUILD)/pnr/%/synth/netlist.v
+.PRECIOUS: $(BUILD)/pnr/%/synth/netlist.v $(BUILD)/pnr/%/synth/runtime.rpt
 pnr: $(PNR_RESULTS)
 	$(call pnr_report_cmd,$(PNR_LIST),$(BUILD)/pnr/summary.txt)
 
-$(BUILD)/pnr/%/synth/netlist.v: $(SYNTH_SOURCES) tools/block_synth.tcl
+# The netlist is replaced only when its logic changed, so that a change in
+# another unit leaves the block's layout standing. Its first line names the
+# build of the synthesis tool and is left out of the comparison.
+$(BUILD)/pnr/%/synth/runtime.rpt: $(SYNTH_SOURCES)
 	@mkdir -p $(@D)
 	@start=$$(date +%s); \
-	if $(call block_synth_cmd,$(@D),$(SYNTH_SDC),$(RTL_F),$($*_PNR_TOP),$($*_PNR_PARAMS)) \
+	if $(call synth_cmd,$(@D),$(SYNTH_SDC),$(RTL_F),$($*_PNR_TOP),$($*_PNR_PARAMS),$(PNR_CORES)) \
 	     > $(@D)/synth.log 2>&1; then \
-	  mv $(@D)/$($*_PNR_TOP).v $@; \
-	  echo "elapsed_s $$(( $$(date +%s) - start ))" > $(@D)/runtime.rpt; \
-	  echo "synthesis $*: done in $$(( $$(date +%s) - start )) s"; \
+	  if [ -f $(@D)/netlist.v ] && \
+	     [ "$$(tail -n +2 $(@D)/$($*_PNR_TOP).v | cksum)" = "$$(tail -n +2 $(@D)/netlist.v | cksum)" ]; then \
+	    rm $(@D)/$($*_PNR_TOP).v; echo "synthesis $*: netlist unchanged"; \
+	  else \
+	    mv $(@D)/$($*_PNR_TOP).v $(@D)/netlist.v; echo "synthesis $*: done in $$(( $$(date +%s) - start )) s"; \
+	  fi; \
+	  echo "elapsed_s $$(( $$(date +%s) - start ))" > $@; \
 	else \
-	  echo "synthesis $*: failed (log: $(@D)/synth.log)"; exit 1; \
+	  rm -f $@; echo "synthesis $*: failed (log: $(@D)/synth.log)"; exit 1; \
 	fi
 
-# A failed layout leaves its reports missing, so the summary fails on it
-# and the next call runs it again
+$(BUILD)/pnr/%/synth/netlist.v: $(BUILD)/pnr/%/synth/runtime.rpt ;
+
+# The flow folder keeps a checksum of its inputs. With the same inputs a
+# finished layout stands and an unfinished one resumes at its failed stage;
+# the flow's own synthesis results are then marked old, or the flow would
+# redo every stage. A failed layout leaves its reports missing, so the
+# summary fails on it.
+PNR_FLOW_RESULTS = $(abspath $(BUILD)/pnr/$*/flow/results/asap7/$($*_PNR_TOP)/base)
+
 $(BUILD)/pnr/%/flow.rpt: $(BUILD)/pnr/%/synth/netlist.v $(PNR_CONFIG) $(PNR_HOOKS) $(SYNTH_SDC)
-	@rm -rf $(@D)/flow; mkdir -p $(@D)/flow
-	@start=$$(date +%s); \
-	if ( $(call pnr_flow_cmd,$(@D)/flow,$(PNR_CONFIG),$($*_PNR_TOP),$<,$($*_PNR_UTIL)) ) \
-	     > $(@D)/flow.log 2>&1; then \
+	@inputs="$$(tail -n +2 $< | cat - $(PNR_CONFIG) $(PNR_HOOKS) $(SYNTH_SDC) | cksum) $($*_PNR_UTIL)"; \
+	if [ "$$inputs" = "$$(cat $(@D)/flow/inputs.sum 2>/dev/null)" ]; then \
+	  if [ -f $@ ]; then echo "layout $*: inputs unchanged"; exit 0; fi; \
+	else \
+	  rm -rf $(@D)/flow; mkdir -p $(@D)/flow; echo "$$inputs" > $(@D)/flow/inputs.sum; \
+	  rm -f $(@D)/flow.log; \
+	fi; \
+	resume=""; \
+	if [ -f $(PNR_FLOW_RESULTS)/1_2_yosys.v ]; then \
+	  resume="-o $(PNR_FLOW_RESULTS)/1_2_yosys.v -o $(PNR_FLOW_RESULTS)/1_2_yosys.sdc"; \
+	fi; \
+	start=$$(date +%s); \
+	if ( $(call pnr_flow_cmd,$(@D)/flow,$(PNR_CONFIG),$($*_PNR_TOP),$<,$($*_PNR_UTIL)) $$resume ) \
+	     >> $(@D)/flow.log 2>&1; then \
 	  echo "elapsed_s $$(( $$(date +%s) - start ))" > $@; \
 	  echo "layout $*: done in $$(( $$(date +%s) - start )) s"; \
 	else \
