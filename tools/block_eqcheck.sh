@@ -5,7 +5,10 @@
 # tools/block_eqcheck.sh OUT_DIR NETLIST FILE_LIST TOP [NAME=VALUE ..]
 # Writes the reference with gatesyn ref, the job file and OUT_DIR/result.rpt
 # with the exit status of eqcheck. Libraries come from SYNTH_LIBS. Only exit
-# 0 is a proof; 1 is a difference and 2 no answer.
+# 0 is a proof; 1 is a difference and 2 no answer. EQCHECK_RESET names an
+# active-low reset, held for one edge, after which the designs are compared;
+# without it the netlist must match from every power-up state. EQCHECK_X=any
+# lets an x of the RTL (a read past the end of an array) match any value.
 
 set -u -o pipefail
 
@@ -78,13 +81,16 @@ verilog_design1_top: '$top'
 verilog_design2_top: '$top'
 liberty_files: [$lib_list]
 mode: replace
-golden_x: free
+golden_x: $([ "${EQCHECK_X:-}" = any ] && echo dont_care || echo free)
 coarse_cells: true
 clock: ['i_clk']
 budget_wall_s: ${EQCHECK_BUDGET_S:-900}
 report_json: 'out/report.json'
 log_file: 'out/eqcheck.log'
 EOF
+if [ -n "${EQCHECK_RESET:-}" ]; then
+  printf 'reset: {%s: 0}\nreset_cycles: 1\n' "$EQCHECK_RESET" >> "$out_dir/job.yaml"
+fi
 
 cd "$out_dir" || exit 1
 start=$(date +%s)
@@ -93,5 +99,11 @@ status=$?
 {
   echo "eqcheck_exit $status"
   echo "elapsed_s $(( $(date +%s) - start ))"
+  if [ -n "${EQCHECK_RESET:-}" ]; then
+    echo "eqcheck_reset $EQCHECK_RESET"
+  fi
+  if [ "${EQCHECK_X:-}" = any ]; then
+    echo "eqcheck_x any"
+  fi
 } > result.rpt
 exit 0

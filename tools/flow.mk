@@ -85,8 +85,11 @@ pnr_flow_cmd = $(MAKE) -f $(FLOW_HOME)/Makefile \
                  BLOCK_UTILIZATION=$(5) \
                  OPENROAD_EXE=$(PNR_EXE) NUM_CORES=$(PNR_CORES) finish
 
-# $(call block_equiv_cmd,OUT_DIR,NETLIST,FILELIST,TOP,PARAMS)
-block_equiv_cmd = SYNTH_LIBS='$(SYNTH_LIBS)' tools/block_eqcheck.sh $(1) $(2) $(3) $(4) $(5)
+# $(call block_equiv_cmd,OUT_DIR,NETLIST,FILELIST,TOP,PARAMS[,RESET[,X]]):
+# RESET names an active-low reset, and the designs are compared after it.
+# X any lets an x of the RTL match any value of the netlist.
+block_equiv_cmd = SYNTH_LIBS='$(SYNTH_LIBS)' EQCHECK_RESET='$(6)' EQCHECK_X='$(7)' \
+                  tools/block_eqcheck.sh $(1) $(2) $(3) $(4) $(5)
 
 # $(call pnr_report_cmd,NAME=FOLDER..,OUTPUT)
 pnr_report_cmd = python3 tools/pnr_report.py $(1) --output $(2)

@@ -43,6 +43,8 @@ RE_ROUTING = re.compile(r"^(signal_nets|unrouted_nets|design_is_routed) ([0-9]+)
 RE_ELAPSED = re.compile(r"^elapsed_s ([0-9]+)$")
 RE_RESULT = re.compile(r"^(cells|registers|area) ([0-9.]+)$")
 RE_EQ_EXIT = re.compile(r"^eqcheck_exit ([0-9]+|none)\b.*$")
+RE_EQ_RESET = re.compile(r"^eqcheck_reset (\S+)$")
+RE_EQ_X = re.compile(r"^eqcheck_x any$")
 RE_DRC_VIOLATION = re.compile(r"^violation type: (.+)$")
 RE_DRC_DETAIL = re.compile(r"^\s+srcs:( \S+)*$"
                            r"|^\s+bbox = \( ?-?[0-9.]+, -?[0-9.]+ ?\) - \( ?-?[0-9.]+, -?[0-9.]+ ?\) "
@@ -261,10 +263,17 @@ def summarize(name, folder):
     # Only exit 0 of the equivalence checker is a proof
     eq_path = os.path.join(folder, "eq", "result.rpt")
     eq_exit = None
+    eq_reset = None
+    eq_x_any = False
     for line in read_lines(eq_path):
         match = RE_EQ_EXIT.match(line)
+        reset_match = RE_EQ_RESET.match(line)
         if match:
             eq_exit = match.group(1)
+        elif reset_match:
+            eq_reset = reset_match.group(1)
+        elif RE_EQ_X.match(line):
+            eq_x_any = True
         elif line.strip() and not RE_ELAPSED.match(line):
             raise ReportError(f"{eq_path}: unparsed line: {line!r}")
     if eq_exit is None:
@@ -294,7 +303,9 @@ def summarize(name, folder):
         fields.append(f"{corner} setup {setup['wns']:.1f}/{setup['tns']:.1f}"
                       f" hold {hold['wns']:.1f}/{hold['tns']:.1f}")
     fields += [f"drc {drc}", f"unrouted {routing['unrouted_nets']}",
-               f"equivalence exit {eq_exit}", f"runtime {runtime}s"]
+               f"equivalence exit {eq_exit}"
+               + (f" after reset {eq_reset}" if eq_reset else "")
+               + (" x as any value" if eq_x_any else ""), f"runtime {runtime}s"]
     verdict = "PASS" if not failures else "FAIL " + ",".join(failures)
     line = "  ".join(fields) + "  " + verdict
 
