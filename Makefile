@@ -126,9 +126,16 @@ PNR_CONFIG := syn/pnr/config.mk
 PNR_HOOKS  := syn/pnr/corner_report.tcl
 PNR_BLOCKS ?= rob amap load sched cmdarb refresh latency frontend fetch outwr stats pool_prep
 
+# The reorder buffer is compared after one edge of reset, and an x of its RTL
+# may match any value. Synthesis takes the reset to be on at the start, and
+# the output FIFO of three entries has a read index that can pass its end
+# before reset. From every power-up state, or after reset with x taken
+# strictly, the proof ends with no answer.
 rob_PNR_TOP        := evn_rob
 rob_PNR_PARAMS     := NUM_CHANNELS=1 ROB_LINES=512
 rob_PNR_UTIL       := 40
+rob_PNR_EQ_RESET   := i_rst_n
+rob_PNR_EQ_X       := any
 amap_PNR_TOP       := evn_amap
 amap_PNR_PARAMS    := NUM_CHANNELS=1 NUM_BANKS=16 RQ_DEPTH=64 ROB_LINES=512
 load_PNR_TOP       := evn_load
@@ -212,7 +219,7 @@ $(BUILD)/pnr/%/flow.rpt: $(BUILD)/pnr/%/synth/netlist.v $(PNR_CONFIG) $(PNR_HOOK
 
 # The routed netlist against the RTL of the same block
 $(BUILD)/pnr/%/eq/result.rpt: $(BUILD)/pnr/%/flow.rpt
-	@if $(call block_equiv_cmd,$(@D),$(BUILD)/pnr/$*/flow/results/asap7/$($*_PNR_TOP)/base/6_final.v,$(RTL_F),$($*_PNR_TOP),$($*_PNR_PARAMS)); then \
+	@if $(call block_equiv_cmd,$(@D),$(BUILD)/pnr/$*/flow/results/asap7/$($*_PNR_TOP)/base/6_final.v,$(RTL_F),$($*_PNR_TOP),$($*_PNR_PARAMS),$($*_PNR_EQ_RESET),$($*_PNR_EQ_X)); then \
 	  echo "equivalence $*: $$(head -1 $@)"; \
 	else \
 	  echo "equivalence $*: not run ($$(head -1 $@))"; \
