@@ -163,7 +163,12 @@ module fv_sched_sva
     end
   end
 
+  // A new tracked piece makes every piece still queued older than it, so the
+  // marks of the previous tracked piece are dropped.
   always_ff @(posedge i_clk) begin
+    if (rd_push) begin
+      young_r <= '0;
+    end
     if (i_rd_valid) begin
       for (int k = 0; k < MAX_REC_BURSTS; k++) begin
         if (k < 32'(i_rd.count)) begin
