@@ -21,8 +21,8 @@ The faults of the first review are listed below.
 ==== ============================================ ======== ============================================ ==========================
 Case Failing case                                 Severity Fix                                          Covered by
 ==== ============================================ ======== ============================================ ==========================
-R1   Four channels at 70% utilization write every high     Each partition is four 1R1W banks            rob_4ch_32k, rob_4ch_8k
-     partition in most cycles. With single-port            interleaved by line, and release takes the
+R1   Four channels at 70% utilization write every high     Each partition is four 1R1W banks            rob_4ch_32k, rob_4ch_8k,
+     partition in most cycles. With single-port            interleaved by line, and release takes the   perf_reads_per_bank
      banks the write always wins, so release               next four lines of the stream across row and
      falls to about 2.4 lines per cycle against            partition boundaries.
      2.8 needed.
@@ -41,12 +41,12 @@ R5   A read piece issues burst 0, a later write   medium   Accesses to one DRAM 
      to the same record drains, and bursts 1 and           acceptance order, so no write splits a piece Murphi order
      2 return new data, a record that never                accepted before it.
      existed.
-R6   Reset with reads and writes outstanding      medium   The engine shares its reset with the         top_reset
-     leaves responses owed to nobody after reset.          interconnect and the PHY. Window writes
+R6   Reset with reads and writes outstanding      medium   The engine shares its reset with the         top_reset,
+     leaves responses owed to nobody after reset.          interconnect and the PHY. Window writes      top_reset_all_4ch
                                                            before the init sequence get SLVERR.
-R7   Self-refresh requested while a bank waits on medium   Entry finishes forced refreshes and pays     top_self_refresh (entry
-     its forced refresh at the postpone limit:             banks down first, and power-down exits one   with refreshes owed not
-     the bank accrues once more during tXSR.               below the limit.                             reached)
+R7   Self-refresh requested while a bank waits on medium   Entry finishes forced refreshes and pays     top_self_refresh,
+     its forced refresh at the postpone limit:             banks down first, and power-down exits one   top_sr_owed_4ch,
+     the bank accrues once more during tXSR.               below the limit.                             top_power_down_4ch
 R8   A fallback REFab takes a bank at the pull-in medium   The ledger saturates at minus the pull-in    top_fallback_floor, formal
      floor one lower, and the device credits only          limit.                                       refresh proof
      eight pulled-in refreshes.
@@ -68,9 +68,9 @@ S1   A table whose rows share one DRAM row keeps  high     A forced bank, or one
      precharge. Each RD restarts tRTP, PRE never           the piece in progress. Every other column
      becomes ready and the forced refresh misses           command to it waits until it has been
      its deadline.                                         precharged.
-S2   Alternating 2 us of self-refresh with 2 us   high     Each self-refresh exit adds one owed refresh top_self_refresh (entry
-     awake charges each bank about half its                to every bank, and entry needs every bank at with refreshes owed not
-     refreshes, because the ledger stops in self-          most two below the postpone limit.           reached)
+S2   Alternating 2 us of self-refresh with 2 us   high     Each self-refresh exit adds one owed refresh top_self_refresh,
+     awake charges each bank about half its                to every bank, and entry needs every bank at top_sr_short_4ch
+     refreshes, because the ledger stops in self-          most two below the postpone limit.
      refresh and a short stay may hold none.
 S3   A host abort with jobs 4 to 6 fetched and 7  medium   An abort ends every dispatched job that has  top_host_abort
      fetching can end job 7 alone while rows of 4          not completed. Each gets its own record in
