@@ -117,9 +117,13 @@ No. Item                          Reason and state
                                   timer, PDE during a REFPB and saturation of the histogram bins
                                   are not tested. The reset test holds input valids high during
                                   reset, which AXI does not require, to see that no ready follows.
-17  slang pedantic warnings       Lint runs slang at its default warnings with every warning an
+17  Ratio tests read run logs    perf_ratio_reads and perf_ratio_updates take a run as passed from
+                                  its TEST PASSED line. A run that prints it and then fails on a
+                                  concurrent assertion still counts, although make test reports
+                                  that run as failed.
+18  slang pedantic warnings       Lint runs slang at its default warnings with every warning an
                                   error. Its extra warning groups report about 350 findings that
                                   have not been reviewed.
-18  Source formatting             Not every file has been run through the Verible formatter, and
+19  Source formatting             Not every file has been run through the Verible formatter, and
                                   lint does not check formatting.
 === ============================= =================================================================
