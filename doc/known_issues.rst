@@ -117,7 +117,7 @@ No. Item                          Reason and state
                                   timer, PDE during a REFPB and saturation of the histogram bins
                                   are not tested. The reset test holds input valids high during
                                   reset, which AXI does not require, to see that no ready follows.
-17  Ratio tests read run logs    perf_ratio_reads and perf_ratio_updates take a run as passed from
+17  Ratio tests read run logs     perf_ratio_reads and perf_ratio_updates take a run as passed from
                                   its TEST PASSED line. A run that prints it and then fails on a
                                   concurrent assertion still counts, although make test reports
                                   that run as failed.
