@@ -13,6 +13,7 @@ module tb_perf_ratio;
   typedef struct {
     string           path;
     bit              passed;
+    bit              exited_clean;
     int              channels;
     longint unsigned bursts[MAX_CHANNELS];
     longint unsigned writes[MAX_CHANNELS];
@@ -27,13 +28,31 @@ module tb_perf_ratio;
     $error("%s", message);
   endfunction
 
+  // A run passes only when its log holds TEST PASSED and its status file
+  // reads pass, which make writes only when the simulator exited with status
+  // 0. A run that prints the line and then fails an assertion exits with 1.
+  function automatic bit read_status(string path);
+    int    file;
+    string line;
+    file = $fopen(path, "r");
+    if (file == 0) $fatal(1, "cannot open the status file %s", path);
+    line = "";
+    if ($fgets(line, file) == 0) $fatal(1, "status file %s is empty", path);
+    $fclose(file);
+    if (line != "pass\n" && line != "fail\n") $fatal(1, "status file %s reads %s", path, line);
+    return line == "pass\n";
+  endfunction
+
   function automatic run_t read_run(string plusarg, bit required);
     run_t  run;
     string pattern;
+    string stem;
     int    file;
     string line;
     pattern = {plusarg, "=%s"};
-    if (!$value$plusargs(pattern, run.path)) $fatal(1, "no +%s given", plusarg);
+    if (!$value$plusargs(pattern, stem)) $fatal(1, "no +%s given", plusarg);
+    run.path         = {stem, ".log"};
+    run.exited_clean = read_status({stem, ".status"});
     file = $fopen(run.path, "r");
     if (file == 0) $fatal(1, "cannot open the log %s", run.path);
     run.channels = 0;
@@ -61,6 +80,8 @@ module tb_perf_ratio;
     $fclose(file);
     if (run.channels == 0) $fatal(1, "%s holds no result lines", run.path);
     $display("%s: %s", run.path, run.setup);
+    if (run.passed && !run.exited_clean) $display("%s printed TEST PASSED but its run failed", run.path);
+    run.passed = run.passed && run.exited_clean;
     if (!run.passed && required) fail($sformatf("%s did not pass, so its figures are not compared", run.path));
     if (!run.passed && !required) $display("note: %s did not pass, its figures are printed only", run.path);
     return run;

@@ -14,16 +14,18 @@ $(1)_RANDSTATE := evn_top
 endef
 
 # $(call perf_ratio,NAME,TRAFFIC): per-bank, all-bank and round-robin runs
-# of one traffic against the same traffic without refresh
+# of one traffic against the same traffic without refresh. Each run is given
+# by the stem of its log and its status file, which reads pass only when the
+# simulator exited with status 0 and printed TEST PASSED.
 define perf_ratio
 TESTS += $(1)
 $(1)_FILES := dv/tb/perf_ratio.f
 $(1)_TOP   := tb_perf_ratio
 $(1)_SEED  := 1
-$(1)_ARGS  := +RATIO_OFF=$(BUILD)/test/$(2)_no_refresh.log \
-              +RATIO_PER_BANK=$(BUILD)/test/$(2)_per_bank.log \
-              +RATIO_ALL_BANK=$(BUILD)/test/$(2)_all_bank.log \
-              +RATIO_ROUND_ROBIN=$(BUILD)/test/$(2)_round_robin.log
+$(1)_ARGS  := +RATIO_OFF=$(BUILD)/test/$(2)_no_refresh \
+              +RATIO_PER_BANK=$(BUILD)/test/$(2)_per_bank \
+              +RATIO_ALL_BANK=$(BUILD)/test/$(2)_all_bank \
+              +RATIO_ROUND_ROBIN=$(BUILD)/test/$(2)_round_robin
 $(BUILD)/test/$(1).status: $(addprefix $(BUILD)/test/$(2)_,$(addsuffix .status,no_refresh per_bank all_bank round_robin))
 endef
 
