@@ -486,6 +486,7 @@ module tb_top
   `include "tb_tests_power.sv"
   `include "tb_tests_random.sv"
   `include "tb_tests_perf.sv"
+  `include "tb_tests_gaps.sv"
   `include "tb_cover.sv"
 
   // ==========================================================================
@@ -540,6 +541,11 @@ module tb_top
       "reset_all":        test_reset_all();
       "random":           test_random();
       "perf":             test_perf();
+      "round_owed":       test_round_owed();
+      "sr_idle":          test_sr_idle();
+      "pde_refpb":        test_pde_refpb();
+      "owed_max":         test_owed_max();
+      "reset_quiet":      test_reset_quiet();
       default:            $fatal(1, "unknown test %s", test_name);
     endcase
     finish_test();
