@@ -143,9 +143,9 @@
   // reads end.
   localparam int unsigned ROUND_POSTPONE  = 6;
   localparam int unsigned ROUND_OWED      = 3;
-  localparam int unsigned ROUND_WARMUP    = 4000;
-  localparam int unsigned ROUND_INTERVALS = 16;
-  localparam int unsigned ROUND_PAY       = 4;
+  localparam int unsigned ROUND_WARMUP    = 3000;
+  localparam int unsigned ROUND_INTERVALS = 12;
+  localparam int unsigned ROUND_PAY       = 3;
 
   // Returns the number of channels on which owed refreshes built up.
   task automatic round_phase(bit grouped, output int unsigned built);
