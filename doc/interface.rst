@@ -415,6 +415,12 @@ forced at once than the fallback threshold of REF_CTRL, the manager falls back
 to PREAB and REFAB. It is blocked for new activates, closed
 once its piece in progress ends, and refreshed before any other command.
 
+Round-robin mode is the strict bank-order refresh of a standard device, used
+as the baseline in "Improving DRAM Performance by Parallelizing Refreshes with
+Accesses" (its description of per-bank refresh). It refreshes the banks in
+bank order, each as soon as its refresh accrues, and waits only for the
+bank's piece in progress. It never postpones, pulls in or falls back.
+
 The device checks refresh lag independently of the ledger. From the last MRW
 of the init sequence, each bank's debt rises by one at every tREFI boundary
 and falls by one for each refresh that covers it, to at least -8. The debt

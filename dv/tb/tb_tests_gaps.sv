@@ -129,26 +129,22 @@
   endtask
 
   // ==========================================================================
-  // Round-robin refresh postponed under reads, then paid
+  // Round-robin refresh in bank order under reads
   // ==========================================================================
   // Two kinds of reads at tFAW/tRRD of 30/6, where activates are the binding
   // limit: uniform random rows over a 1 GiB table, and rows of bank group 0
-  // only, whose banks then always hold queued reads. With pull-in 0 a bank
-  // accrues one refresh per tREFI and its owed count stays between 0 and the
-  // postpone limit, so over a window of W tCK each bank gets between
-  // floor(W / tREFI) - postpone - 1 and ceil(W / tREFI) + 1 refreshes. The
-  // extra one on each side covers the staggered accrual, which may fall
-  // before or after the device's boundary. Owed refreshes must build up
-  // under at least one of the two, and every bank must be paid once the
-  // reads end.
+  // only, whose banks then always hold queued reads. Round-robin mode
+  // refreshes each bank as soon as its refresh accrues, so over a window of W
+  // tCK each bank gets between floor(W / tREFI) - 1 and ceil(W / tREFI) + 1
+  // refreshes, the extra one on each side covering the staggered accrual.
+  // The device never owes more than one refresh, and nothing is postponed or
+  // forced, even with a postpone limit of 6.
   localparam int unsigned ROUND_POSTPONE  = 6;
-  localparam int unsigned ROUND_OWED      = 3;
   localparam int unsigned ROUND_WARMUP    = 3000;
   localparam int unsigned ROUND_INTERVALS = 12;
   localparam int unsigned ROUND_PAY       = 3;
 
-  // Returns the number of channels on which owed refreshes built up.
-  task automatic round_phase(bit grouped, output int unsigned built);
+  task automatic round_phase(bit grouped);
     table_info       t;
     longint unsigned start_count [NUM_CHANNELS][MAX_BANKS];
     longint unsigned start_tck [NUM_CHANNELS];
@@ -211,7 +207,7 @@
       longint          high;
       string           text;
       elapsed = ddr_tck[c] - start_tck[c];
-      low     = longint'(elapsed / timing_now[T_REFI]) - ROUND_POSTPONE - 1;
+      low     = longint'(elapsed / timing_now[T_REFI]) - 1;
       high    = longint'((elapsed + timing_now[T_REFI] - 1) / timing_now[T_REFI]) + 1;
       text    = "";
       for (int b = 0; b < NUM_BANKS; b++) begin
@@ -227,22 +223,23 @@
                elapsed / timing_now[T_REFI], text);
     end
 
-    // Owed refreshes under the reads
+    // Nothing owed, postponed or forced under the reads
     gap_read_counters(CNT_POSTPONED, postponed_end);
     gap_read_counters(CNT_FORCED, forced_end);
-    built = 0;
     for (int c = 0; c < NUM_CHANNELS; c++) begin
       $display("%s: channel %0d, %0d REFPB, %0d REFAB, %0d postponed, %0d forced, device owed at most %0d",
                name, c, ddr_refpb[c] - refpb_start[c], ddr_refab[c] - refab_start[c],
                postponed_end[c] - postponed_start[c], forced_end[c] - forced_start[c], peak[c]);
-      if (peak[c] >= int'(ROUND_OWED)) built++;
-      if (peak[c] >= int'(ROUND_OWED) && postponed_end[c] == postponed_start[c]) begin
-        fail($sformatf("%s: channel %0d owed %0d refreshes at the device and counted none postponed", name,
-                       c, peak[c]));
+      if (peak[c] > 1) begin
+        fail($sformatf("%s: channel %0d owed %0d refreshes at the device, at most 1 expected", name, c,
+                       peak[c]));
       end
-      if (peak[c] > int'(ROUND_POSTPONE) + 1) begin
-        fail($sformatf("%s: channel %0d owed %0d refreshes at the device, postpone limit %0d", name, c,
-                       peak[c], ROUND_POSTPONE));
+      if (postponed_end[c] != postponed_start[c] || forced_end[c] != forced_start[c]) begin
+        fail($sformatf("%s: channel %0d counted %0d postponed and %0d forced refreshes, none expected",
+                       name, c, postponed_end[c] - postponed_start[c], forced_end[c] - forced_start[c]));
+      end
+      if (ddr_refab[c] != refab_start[c]) begin
+        fail($sformatf("%s: channel %0d issued REFAB in round-robin mode", name, c));
       end
     end
 
@@ -264,16 +261,8 @@
   endtask
 
   task automatic test_round_owed();
-    int unsigned uniform;
-    int unsigned grouped;
-    round_phase(1'b0, uniform);
-    round_phase(1'b1, grouped);
-    $display("round-robin refresh: owed refreshes built up on %0d channels under uniform reads and %0d under reads to bank group 0",
-             uniform, grouped);
-    if (uniform + grouped == 0) begin
-      fail($sformatf("round-robin refresh: no channel owed %0d refreshes under either kind of reads, so postponement was not reached",
-                     ROUND_OWED));
-    end
+    round_phase(1'b0);
+    round_phase(1'b1);
   endtask
 
   // ==========================================================================
