@@ -33,7 +33,10 @@ module evn_refresh
 );
 
   localparam int BANK_IDX_W  = $clog2(NUM_BANKS);
-  localparam int BA_USED_W   = BANK_IDX_W - BG_W;
+  // Below eight banks one bank-within-group bit is still decoded, so the
+  // two-bank build holds both banks in group 0.
+  localparam int BA_USED_W   = (BANK_IDX_W > BG_W) ? BANK_IDX_W - BG_W : 1;
+  localparam int BANK_FULL_W = BG_W + BA_USED_W;
   localparam int LEVEL_W     = OWED_W + 2;
   localparam int IDLE_W      = 16;
   localparam int COUNT_W     = BANK_IDX_W + 1;
@@ -81,7 +84,7 @@ module evn_refresh
     self_exit  = 1'b0;
     for (int s = 0; s < 2; s++) begin
       if (i_issue_valid[s]) begin
-        bank = {i_issue[s].bg, i_issue[s].ba[BA_USED_W-1:0]};
+        bank = BANK_IDX_W'({i_issue[s].bg, i_issue[s].ba[BA_USED_W-1:0]});
         unique case (i_issue[s].cmd)
           CMD_ACT: open_nxt[bank] = 1'b1;
           CMD_PRE: open_nxt[bank] = 1'b0;
@@ -205,7 +208,7 @@ module evn_refresh
         any_high    = any_high || (level_t'(owed[b]) >= exit_level);
       end
       fallback_r   <= run && (mode_all ? (forced_count != '0)
-                                       : (forced_count > COUNT_W'(i_cfg.fallback_threshold)));
+                                       : (32'(forced_count) > 32'(i_cfg.fallback_threshold)));
       power_ok_r   <= run && all_low && (forced_count == '0);
       power_exit_r <= any_high;
       accrue_r     <= |accrue;
@@ -547,11 +550,15 @@ module evn_refresh
   assign pd_exit = work || power_exit_r || self_go_r || !run;
   assign sr_exit = !self_req_r;
 
+  logic [BANK_FULL_W-1:0] target_full;
+
+  assign target_full = BANK_FULL_W'(target_r);
+
   always_comb begin
     o_ref_valid = 1'b0;
     o_ref       = '0;
-    o_ref.bg    = target_r[BANK_IDX_W-1:BA_USED_W];
-    o_ref.ba    = BA_W'(target_r[BA_USED_W-1:0]);
+    o_ref.bg    = target_full[BA_USED_W+:BG_W];
+    o_ref.ba    = BA_W'(target_full[BA_USED_W-1:0]);
 
     unique case (state_r)
       REF_CLOSE: begin
