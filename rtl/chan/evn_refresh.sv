@@ -576,8 +576,11 @@ module evn_refresh
         if (abort) begin
           o_ref_valid = 1'b0;
         end else if (kind_r == KIND_SELF) begin
+          // SRE also waits out an accrual in its own cycle, because the
+          // ledger is held from the next cycle on and must stay at the
+          // entry level.
           o_ref.cmd   = CMD_SRE;
-          o_ref_valid = !any_open && power_ok_r && !accrue_r;
+          o_ref_valid = !any_open && power_ok_r && !accrue_r && !(|accrue);
         end else if (all_r) begin
           o_ref.cmd   = CMD_REFAB;
           o_ref_valid = i_rdy_refab;
