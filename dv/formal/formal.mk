@@ -8,7 +8,8 @@ FORMAL_JOBS  ?= 3
 FORMAL_LIMIT ?= 1260
 FORMAL_RUNS  := fv_rob-bmc fv_rob-cover \
                 fv_refresh-prove_all_bank fv_refresh-prove_per_bank \
-                fv_refresh-prove_power fv_refresh-cover \
+                fv_refresh-power_all_bank fv_refresh-power_per_bank \
+                fv_refresh-cover \
                 fv_sched-prove_read fv_sched-prove_write fv_sched-prove_hold fv_sched-cover
 
 .PHONY: formal formal-sva $(addprefix formal-,$(FORMAL_RUNS))

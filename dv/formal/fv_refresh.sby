@@ -5,28 +5,32 @@
 [tasks]
 prove_all_bank
 prove_per_bank
-prove_power
+power_all_bank
+power_per_bank
 cover
 
 [options]
-timeout 1200
+timeout 300
 prove_all_bank: mode prove
-prove_all_bank: depth 26
+prove_all_bank: depth 40
 prove_per_bank: mode prove
-prove_per_bank: depth 34
-prove_power: mode prove
-prove_power: depth 34
+prove_per_bank: depth 40
+power_all_bank: mode prove
+power_all_bank: depth 40
+power_per_bank: mode prove
+power_per_bank: depth 40
 cover: mode cover
-cover: depth 40
+cover: depth 48
 
 [engines]
 smtbmc yices
 
 [script]
-prove_all_bank: read_slang -D SYNTHESIS -D FORMAL evn_pkg.sv evn_refresh_ledger.sv evn_refresh_pick.sv evn_refresh.sv fv_refresh_sva.sv fv_refresh.sv --top fv_refresh -G TREFI=64 -G TREFI_MIN=32 -G MODES=1
-prove_per_bank: read_slang -D SYNTHESIS -D FORMAL evn_pkg.sv evn_refresh_ledger.sv evn_refresh_pick.sv evn_refresh.sv fv_refresh_sva.sv fv_refresh.sv --top fv_refresh -G TREFI=64 -G TREFI_MIN=32 -G MODES=6 -G FALLBACK_MAX=0
-prove_power: read_slang -D SYNTHESIS -D FORMAL evn_pkg.sv evn_refresh_ledger.sv evn_refresh_pick.sv evn_refresh.sv fv_refresh_sva.sv fv_refresh.sv --top fv_refresh -G TREFI=64 -G TREFI_MIN=32 -G MODES=7 -G POWER=1 -G FALLBACK_MAX=0
-cover: read_slang -D SYNTHESIS -D FORMAL evn_pkg.sv evn_refresh_ledger.sv evn_refresh_pick.sv evn_refresh.sv fv_refresh_sva.sv fv_refresh.sv --top fv_refresh -G TREFI=64 -G TREFI_MIN=32 -G MODES=7 -G POWER=1
+prove_all_bank: read_slang -D SYNTHESIS -D FORMAL evn_pkg.sv evn_refresh_ledger.sv evn_refresh_pick.sv evn_refresh.sv fv_refresh_sva.sv fv_refresh.sv --top fv_refresh -G MODES=1
+prove_per_bank: read_slang -D SYNTHESIS -D FORMAL evn_pkg.sv evn_refresh_ledger.sv evn_refresh_pick.sv evn_refresh.sv fv_refresh_sva.sv fv_refresh.sv --top fv_refresh -G MODES=6
+power_all_bank: read_slang -D SYNTHESIS -D FORMAL evn_pkg.sv evn_refresh_ledger.sv evn_refresh_pick.sv evn_refresh.sv fv_refresh_sva.sv fv_refresh.sv --top fv_refresh -G MODES=1 -G POWER=1
+power_per_bank: read_slang -D SYNTHESIS -D FORMAL evn_pkg.sv evn_refresh_ledger.sv evn_refresh_pick.sv evn_refresh.sv fv_refresh_sva.sv fv_refresh.sv --top fv_refresh -G MODES=6 -G POWER=1
+cover: read_slang -D SYNTHESIS -D FORMAL evn_pkg.sv evn_refresh_ledger.sv evn_refresh_pick.sv evn_refresh.sv fv_refresh_sva.sv fv_refresh.sv --top fv_refresh -G MODES=7 -G POWER=1
 prep -top fv_refresh
 
 [files]

@@ -5,23 +5,19 @@
 module fv_refresh
   import evn_pkg::*;
 #(
-    parameter int NUM_BANKS   = 8,
-    parameter int TRAFFIC     = 2,
-    parameter int BUSY_MAX    = 3,
-    parameter int GRANT_WAIT  = 2,
-    parameter int READY_WAIT  = 3,
-    parameter int TREFI       = 0,
-    parameter int TREFI_MIN   = 256,
-    parameter int TREFI_MAX   = 1023,
-    parameter int FORCE_BOUND = 32,
-    parameter int MODES       = 3'b111,
+    parameter int NUM_BANKS    = 2,
+    parameter int BUSY_MAX     = 3,
+    parameter int GRANT_WAIT   = 2,
+    parameter int READY_WAIT   = 3,
+    parameter int TREFI        = 64,
+    parameter int FORCE_BOUND  = 32,
+    parameter int MODES        = 3'b111,
     parameter int FALLBACK_MAX = 31,
-    parameter bit POWER       = 1'b0
+    parameter bit POWER        = 1'b0
 ) (
     input logic                 i_clk,
     input logic                 i_rst_n,
     input ref_cfg_t             i_cfg,
-    input logic     [REFI_W-1:0] i_trefi,
     input logic                 i_init_done,
     input logic [NUM_BANKS-1:0] i_rd_pending,
     input logic [NUM_BANKS-1:0] i_wr_pending,
@@ -35,7 +31,8 @@ module fv_refresh
 );
 
   localparam int BANK_IDX_W = $clog2(NUM_BANKS);
-  localparam int BA_USED_W = BANK_IDX_W - BG_W;
+  localparam int BA_USED_W = (BANK_IDX_W > BG_W) ? BANK_IDX_W - BG_W : 1;
+  localparam int BANK_FULL_W = BG_W + BA_USED_W;
   localparam int WAIT_W = 4;
   localparam int IDLE_MAX_W = 3;
 
@@ -56,10 +53,10 @@ module fv_refresh
     cfg.pd_idle    = POWER ? 16'(i_cfg.pd_idle[IDLE_MAX_W-1:0]) : '0;
     cfg.sr_idle    = POWER ? 16'(i_cfg.sr_idle[IDLE_MAX_W-1:0]) : '0;
     cfg.sr_request = POWER && i_cfg.sr_request;
-    trefi          = (TREFI != 0) ? REFI_W'(TREFI) : i_trefi;
-    rd_pending     = {{(NUM_BANKS - TRAFFIC) {1'b0}}, i_rd_pending[TRAFFIC-1:0]};
-    wr_pending     = {{(NUM_BANKS - TRAFFIC) {1'b0}}, i_wr_pending[TRAFFIC-1:0]};
-    bank_busy      = {{(NUM_BANKS - TRAFFIC) {1'b0}}, i_bank_busy[TRAFFIC-1:0]};
+    trefi          = REFI_W'(TREFI);
+    rd_pending     = i_rd_pending;
+    wr_pending     = i_wr_pending;
+    bank_busy      = i_bank_busy;
   end
 
   logic                              ref_valid;
@@ -109,13 +106,23 @@ module fv_refresh
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
       .i_cfg       (cfg),
+      .i_trefi     (trefi),
       .i_init_done (i_init_done),
       .o_ref_valid (ref_valid),
       .o_ref       (ref_cmd),
       .o_ref_forced(ref_forced),
       .i_ref_grant (i_ref_grant),
       .o_ev_lag    (ev_lag),
-      .o_owed      (owed)
+      .o_owed      (owed),
+      .i_state     (u_refresh.state_r),
+      .i_kind      (u_refresh.kind_r),
+      .i_settle    (u_refresh.settle_r),
+      .i_closing   (u_refresh.closing_r),
+      .i_all       (u_refresh.all_r),
+      .i_forced    (u_refresh.forced_r),
+      .i_self      (u_refresh.self_r),
+      .i_ledger_run(u_refresh.u_ledger.run_r),
+      .i_due       (u_refresh.u_ledger.due_r)
   );
 
   // ==========================================================================
@@ -127,13 +134,11 @@ module fv_refresh
   // as often as the proof allows.
   logic     started_r = 1'b0;
   ref_cfg_t cfg_r;
-  logic     [REFI_W-1:0] trefi_r;
   logic     init_done_r;
 
   always_ff @(posedge i_clk) begin
     started_r   <= 1'b1;
     cfg_r       <= i_cfg;
-    trefi_r     <= i_trefi;
     init_done_r <= i_init_done;
   end
 
@@ -141,7 +146,6 @@ module fv_refresh
     assume (i_rst_n == started_r);
     if (started_r) begin
       assume (i_cfg == cfg_r);
-      assume (i_trefi == trefi_r);
       assume (!init_done_r || i_init_done);
     end
     assume (i_cfg.mode != 2'd3);
@@ -149,7 +153,6 @@ module fv_refresh
     assume (32'(i_cfg.fallback_threshold) <= FALLBACK_MAX);
     assume (i_cfg.postpone_limit <= 4'd8);
     assume (i_cfg.pullin_limit <= 4'd8);
-    assume (32'(trefi) >= TREFI_MIN && 32'(trefi) <= TREFI_MAX);
   end
 
   // ==========================================================================
@@ -176,8 +179,8 @@ module fv_refresh
   assign power_cmd  = i_ref_grant && ref_cmd.cmd inside {CMD_PDE, CMD_PDX, CMD_SRE, CMD_SRX};
   assign exit_offer = ref_valid && ref_cmd.cmd inside {CMD_PDX, CMD_SRX};
 
-  assign cmd_bank = {i_cmd.bg, i_cmd.ba[BA_USED_W-1:0]};
-  assign ref_bank = {ref_cmd.bg, ref_cmd.ba[BA_USED_W-1:0]};
+  assign cmd_bank = BANK_IDX_W'({i_cmd.bg, i_cmd.ba[BA_USED_W-1:0]});
+  assign ref_bank = BANK_IDX_W'({ref_cmd.bg, ref_cmd.ba[BA_USED_W-1:0]});
   assign ref_all  = ref_cmd.cmd inside {CMD_PREAB, CMD_REFAB};
 
   // slot 0 carries the scheduler, slot 1 the granted refresh command
@@ -251,8 +254,9 @@ module fv_refresh
     // legal scheduler commands
     if (i_cmd_valid) begin
       assume (i_cmd.cmd inside {CMD_ACT, CMD_RD, CMD_WR, CMD_PRE});
-      assume (32'(cmd_bank) < TRAFFIC);
-      assume (i_cmd.ba[BA_W-1:BA_USED_W] == '0);
+      assume ({i_cmd.bg, i_cmd.ba} == {BG_W'(BANK_FULL_W'(cmd_bank) >> BA_USED_W),
+                                       BA_W'(cmd_bank) & BA_W'((1 << BA_USED_W) - 1)});
+      assume (32'(cmd_bank) < NUM_BANKS);
       if (i_cmd.cmd == CMD_ACT) begin
         assume (!open_r[cmd_bank]);
         assume (!act_block[cmd_bank] || !block_r[cmd_bank]);
@@ -313,13 +317,11 @@ module fv_refresh
   // ==========================================================================
   // Helper invariants
   // ==========================================================================
-  // Facts about the unit's own state that hold in every reachable state. They
-  // are proved with the properties and let the induction step start only
-  // from states that the unit can reach.
-  localparam int SUM_W = OWED_W + 2;
-
-  typedef logic signed [SUM_W-1:0] sum_t;
-
+  // The checker carries the invariants of the unit's own state. The ones
+  // below tie the unit to this harness: the configuration is constant, so
+  // the checker's steady flag follows the ledger's start, the banks and
+  // power states match the harness's view, and without POWER no power state
+  // is entered.
   logic run;
   logic helper_ok;
 
@@ -330,9 +332,6 @@ module fv_refresh
     if (!POWER && (u_refresh.state_r > 3'd3 || u_refresh.kind_r > 3'd3 || u_refresh.self_r)) begin
       helper_ok = 1'b0;
     end
-    if (u_refresh.settle_r > 2'd2) begin
-      helper_ok = 1'b0;
-    end
     if ((u_refresh.state_r == 3'd6) != u_refresh.self_r || u_refresh.self_r != self_r
         || (u_refresh.state_r == 3'd5) != down_r) begin
       helper_ok = 1'b0;
@@ -340,42 +339,14 @@ module fv_refresh
     if (u_refresh.u_ledger.run_r && !run) begin
       helper_ok = 1'b0;
     end
-    if (u_refresh.u_ledger.run_r
-        && (u_refresh.u_ledger.due_r < 0
-            || u_refresh.u_ledger.due_r > $signed({2'b00, trefi}))) begin
+    if (u_check.steady_r != u_refresh.u_ledger.run_r || u_check.run_r != u_refresh.u_ledger.run_r) begin
       helper_ok = 1'b0;
     end
-    if (u_refresh.state_r == 3'd1 && u_refresh.closing_r) begin
+    if (!run && (owed != '0 || u_refresh.state_r != 3'd0)) begin
       helper_ok = 1'b0;
     end
     if (u_refresh.open_r != open_r) begin
       helper_ok = 1'b0;
-    end
-    if (cfg.mode == REF_ALL_BANK && u_refresh.state_r inside {3'd1, 3'd2}
-        && !u_refresh.all_r) begin
-      helper_ok = 1'b0;
-    end
-    if (cfg.mode != REF_ALL_BANK && u_refresh.u_ledger.run_r
-        && u_refresh.u_ledger.due_r > $signed({2'b00, (trefi >> BANK_IDX_W) + 1'b1})) begin
-      helper_ok = 1'b0;
-    end
-    for (int b = 0; b < NUM_BANKS; b++) begin
-      if (b >= TRAFFIC && open_r[b]) begin
-        helper_ok = 1'b0;
-      end
-      if (u_refresh.u_ledger.run_r && u_refresh.forced_r[b]
-          && sum_t'($signed(owed[b])) < sum_t'(u_refresh.force_level) - sum_t'(1)) begin
-        helper_ok = 1'b0;
-      end
-      if (!run && owed[b] != '0) begin
-        helper_ok = 1'b0;
-      end
-      if (sum_t'($signed(owed[b])) < -sum_t'({1'b0, cfg.pullin_limit})) begin
-        helper_ok = 1'b0;
-      end
-      if (cfg.mode == REF_ALL_BANK && owed[b] != owed[0]) begin
-        helper_ok = 1'b0;
-      end
     end
   end
 
@@ -383,11 +354,45 @@ module fv_refresh
   assert property (@(posedge i_clk) !i_rst_n || !started_r || helper_ok);
 
   // ==========================================================================
-  // Power-state covers
+  // Covers
   // ==========================================================================
+  logic per_bank;
+  logic granted_forced;
+  logic owed_any;
+
+  assign per_bank       = cfg.mode != REF_ALL_BANK;
+  assign granted_forced = i_ref_grant && ref_forced;
+
+  always_comb begin
+    owed_any = 1'b0;
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      if ($signed(owed[b]) > 0) begin
+        owed_any = 1'b1;
+      end
+    end
+  end
+
+  cp_forced_held :
+  cover property (@(posedge i_clk) i_rst_n && per_bank && cfg.fallback_threshold != '0
+                  && granted_forced && ref_cmd.cmd == CMD_REFPB);
+  cp_forced_round :
+  cover property (@(posedge i_clk) i_rst_n && cfg.mode == REF_ROUND
+                  && granted_forced && ref_cmd.cmd == CMD_REFPB);
+  cp_fallback :
+  cover property (@(posedge i_clk) i_rst_n && per_bank && granted_forced
+                  && ref_cmd.cmd == CMD_REFAB);
+  cp_both_forced :
+  cover property (@(posedge i_clk) i_rst_n && per_bank && cfg.fallback_threshold > 5'd1
+                  && u_refresh.forced_r == '1);
+
   if (POWER) begin : g_power_cover
+    cp_down_entry :
+    cover property (@(posedge i_clk) i_rst_n && i_ref_grant && ref_cmd.cmd == CMD_PDE);
     cp_down_exit :
     cover property (@(posedge i_clk) i_rst_n && i_ref_grant && ref_cmd.cmd == CMD_PDX);
+    cp_self_owed :
+    cover property (@(posedge i_clk) i_rst_n && i_ref_grant && ref_cmd.cmd == CMD_SRE
+                    && owed_any);
     cp_self_exit :
     cover property (@(posedge i_clk) i_rst_n && i_ref_grant && ref_cmd.cmd == CMD_SRX);
   end

@@ -8,23 +8,41 @@ module fv_refresh_sva
     parameter int NUM_BANKS   = 16,
     parameter int FORCE_BOUND = 512
 ) (
-    input logic                            i_clk,
-    input logic                            i_rst_n,
-    input ref_cfg_t                        i_cfg,
-    input logic                            i_init_done,
-    input logic                            o_ref_valid,
-    input phy_cmd_t                        o_ref,
-    input logic                            o_ref_forced,
-    input logic                            i_ref_grant,
-    input logic                            o_ev_lag,
-    input logic     [NUM_BANKS-1:0][OWED_W-1:0] o_owed
+    input logic                                   i_clk,
+    input logic                                   i_rst_n,
+    input ref_cfg_t                               i_cfg,
+    input logic            [       REFI_W-1:0]    i_trefi,
+    input logic                                   i_init_done,
+    input logic                                   o_ref_valid,
+    input phy_cmd_t                               o_ref,
+    input logic                                   o_ref_forced,
+    input logic                                   i_ref_grant,
+    input logic                                   o_ev_lag,
+    input logic            [    NUM_BANKS-1:0][OWED_W-1:0] o_owed,
+    input logic            [              2:0]    i_state,
+    input logic            [              2:0]    i_kind,
+    input logic            [              1:0]    i_settle,
+    input logic                                   i_closing,
+    input logic                                   i_all,
+    input logic            [    NUM_BANKS-1:0]    i_forced,
+    input logic                                   i_self,
+    input logic                                   i_ledger_run,
+    input logic signed     [       REFI_W+1:0]    i_due
 );
 
   localparam int LEVEL_W = OWED_W + 2;
   localparam int AGE_W = $clog2(FORCE_BOUND + 1);
+  localparam int BANK_IDX_W = $clog2(NUM_BANKS);
+  localparam int DUE_W = REFI_W + 2;
+
+  localparam logic [2:0] STATE_CLOSE = 3'd1;
+  localparam logic [2:0] STATE_ISSUE = 3'd2;
+  localparam logic [2:0] STATE_LAST = 3'd6;
+  localparam logic [2:0] KIND_LAST = 3'd5;
 
   typedef logic signed [LEVEL_W-1:0] level_t;
   typedef logic signed [OWED_W-1:0] owed_t;
+  typedef logic signed [DUE_W-1:0] due_t;
 
   // ==========================================================================
   // Limits
@@ -32,6 +50,8 @@ module fv_refresh_sva
   // A postpone limit of zero still lets one refresh be owed before it is
   // forced, as in the ledger.
   level_t               force_level;
+  level_t               floor_level;
+  level_t               enter_level;
   logic                 run;
   logic [NUM_BANKS-1:0] over;
   logic [NUM_BANKS-1:0] at_limit;
@@ -39,6 +59,8 @@ module fv_refresh_sva
   assign run         = i_init_done && i_cfg.enable;
   assign force_level = (i_cfg.postpone_limit == '0) ? level_t'(1)
                        : level_t'({1'b0, i_cfg.postpone_limit});
+  assign floor_level = -level_t'({1'b0, i_cfg.pullin_limit});
+  assign enter_level = level_t'({1'b0, i_cfg.postpone_limit}) - level_t'(2);
 
   always_comb begin
     for (int b = 0; b < NUM_BANKS; b++) begin
@@ -71,6 +93,79 @@ module fv_refresh_sva
   end
 
   // ==========================================================================
+  // Steady configuration
+  // ==========================================================================
+  // The state invariants hold from a ledger start for as long as the mode,
+  // the limits and tREFI stay as they were at the start. A change while
+  // refresh runs leaves them unchecked until the next start.
+  logic     run_r;
+  logic     steady_r;
+  logic     same;
+  logic     steady;
+  ref_cfg_t cfg_r;
+  logic [REFI_W-1:0] trefi_r;
+
+  assign same = i_cfg.mode == cfg_r.mode && i_cfg.postpone_limit == cfg_r.postpone_limit
+                && i_cfg.pullin_limit == cfg_r.pullin_limit && i_trefi == trefi_r;
+
+  always_ff @(posedge i_clk) begin
+    cfg_r   <= i_cfg;
+    trefi_r <= i_trefi;
+    if (!i_rst_n) begin
+      run_r    <= 1'b0;
+      steady_r <= 1'b0;
+    end else begin
+      run_r    <= run;
+      steady_r <= run && (!run_r || (steady_r && same));
+    end
+  end
+
+  assign steady = steady_r && run && same;
+
+  // ==========================================================================
+  // State invariants
+  // ==========================================================================
+  logic encoding_ok;
+  logic timer_ok;
+  logic sequence_ok;
+  logic ledger_ok;
+  logic idle_ok;
+
+  always_comb begin
+    encoding_ok = i_state <= STATE_LAST && i_kind <= KIND_LAST && i_settle <= 2'd2
+                  && !(i_state == STATE_CLOSE && i_closing);
+
+    timer_ok = i_ledger_run && i_due >= 0 && i_due <= due_t'(i_trefi);
+    if (i_cfg.mode != REF_ALL_BANK
+        && i_due > due_t'(i_trefi >> BANK_IDX_W) + due_t'(1)) begin
+      timer_ok = 1'b0;
+    end
+
+    sequence_ok = !(i_cfg.mode == REF_ALL_BANK && i_state inside {STATE_CLOSE, STATE_ISSUE}
+                    && !i_all);
+
+    ledger_ok = 1'b1;
+    idle_ok   = 1'b1;
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      if (i_forced[b] && level_t'(owed_t'(o_owed[b])) < force_level - level_t'(1)) begin
+        ledger_ok = 1'b0;
+      end
+      if (level_t'(owed_t'(o_owed[b])) < floor_level) begin
+        ledger_ok = 1'b0;
+      end
+      if (i_cfg.mode == REF_ALL_BANK && o_owed[b] != o_owed[0]) begin
+        ledger_ok = 1'b0;
+      end
+      if (i_self && level_t'(owed_t'(o_owed[b])) > enter_level) begin
+        ledger_ok = 1'b0;
+      end
+      if (o_owed[b] != '0) begin
+        idle_ok = 1'b0;
+      end
+    end
+  end
+
+  // ==========================================================================
   // Covers
   // ==========================================================================
   logic forced_refpb;
@@ -91,6 +186,16 @@ module fv_refresh_sva
   assert property (@(posedge i_clk) !i_rst_n || !o_ev_lag);
   ap_forced_bound :
   assert property (@(posedge i_clk) !i_rst_n || late == '0);
+  ap_encoding :
+  assert property (@(posedge i_clk) !i_rst_n || encoding_ok);
+  ap_timer :
+  assert property (@(posedge i_clk) !i_rst_n || !steady || timer_ok);
+  ap_sequence :
+  assert property (@(posedge i_clk) !i_rst_n || !steady || sequence_ok);
+  ap_ledger :
+  assert property (@(posedge i_clk) !i_rst_n || !steady || ledger_ok);
+  ap_idle :
+  assert property (@(posedge i_clk) !i_rst_n || run || run_r || idle_ok);
 
   cp_forced_refpb :
   cover property (@(posedge i_clk) i_rst_n && forced_refpb);
@@ -111,6 +216,18 @@ module fv_refresh_sva
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       run && at_limit[b] [* FORCE_BOUND] |=> !(run && at_limit[b]));
   end
+
+  // state invariants of the proofs
+  a_encoding :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) encoding_ok);
+  a_timer :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) steady |-> timer_ok);
+  a_sequence :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) steady |-> sequence_ok);
+  a_ledger :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) steady |-> ledger_ok);
+  a_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !run && !run_r |-> idle_ok);
 
   c_forced_refpb :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) forced_refpb);
