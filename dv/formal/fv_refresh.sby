@@ -12,13 +12,13 @@ cover
 [options]
 timeout 300
 prove_all_bank: mode prove
-prove_all_bank: depth 40
+prove_all_bank: depth 34
 prove_per_bank: mode prove
-prove_per_bank: depth 40
+prove_per_bank: depth 34
 power_all_bank: mode prove
-power_all_bank: depth 40
+power_all_bank: depth 34
 power_per_bank: mode prove
-power_per_bank: depth 40
+power_per_bank: depth 34
 cover: mode cover
 cover: depth 48
 

@@ -10,7 +10,7 @@ module fv_refresh
     parameter int GRANT_WAIT   = 2,
     parameter int READY_WAIT   = 3,
     parameter int TREFI        = 64,
-    parameter int FORCE_BOUND  = 32,
+    parameter int FORCE_BOUND  = 24,
     parameter int MODES        = 3'b111,
     parameter int FALLBACK_MAX = 31,
     parameter bit POWER        = 1'b0
