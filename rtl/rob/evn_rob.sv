@@ -228,6 +228,7 @@ module evn_rob
       .i_pop_count (win_pop_count),
       .o_head_data (win_head_raw),
       .o_entries   (),
+      .o_occupied  (),
       .o_head      (),
       .o_count     (win_count)
   );
@@ -244,32 +245,32 @@ module evn_rob
   logic [      LANES-1:0][LANE_W-1:0] plan_lane;
 
   always_comb begin
-    logic [       LANES:0][SPAN_W-1:0] span_end;
-    logic [     LANES-1:0]             entry_valid;
-    logic [    SPAN_W-1:0]             run;
-    logic [    SPAN_W-1:0]             avail;
-    logic [    LQ_CNT_W:0]             space;
-    logic [LANE_CNT_W-1:0]             pops;
+    logic [       LANES:0][     SPAN_W-1:0] span_end;
+    logic [     LANES-1:0]                  entry_valid;
+    logic [     LANES-1:0][TOK_LANES_W-1:0] entry_lanes;
+    logic [    SPAN_W-1:0]                  run;
+    logic [    SPAN_W-1:0]                  avail;
+    logic [    LQ_CNT_W:0]                  space;
+    logic [LANE_CNT_W-1:0]                  pops;
 
+    // Entries past the window count were never written, or were popped, so
+    // their lane counts are masked to zero before any compare. An unknown
+    // value there must not reach the cursor or the counts.
     for (int e = 0; e < LANES; e++) begin
       entry_valid[e] = (WIN_CNT_W'(e) < win_count);
+      entry_lanes[e] = entry_valid[e] ? win_head[e].lanes : '0;
     end
 
     // span_end[e] is the stream position just past token e
-    run         = SPAN_W'(win_head[0].lanes) - SPAN_W'(cursor_r);
+    run         = SPAN_W'(entry_lanes[0]) - SPAN_W'(cursor_r);
     span_end[0] = '0;
     span_end[1] = run;
     for (int e = 1; e < LANES; e++) begin
-      run           = run + SPAN_W'(win_head[e].lanes);
+      run           = run + SPAN_W'(entry_lanes[e]);
       span_end[e+1] = run;
     end
 
-    avail = '0;
-    for (int e = 0; e < LANES; e++) begin
-      if (entry_valid[e]) begin
-        avail = span_end[e+1];
-      end
-    end
+    avail      = entry_valid[0] ? span_end[LANES] : '0;
 
     space      = (LQ_CNT_W + 1)'(LQ_DEPTH) - (LQ_CNT_W + 1)'(lq_count);
     plan_count = LANE_CNT_W'(LANES);
@@ -288,7 +289,7 @@ module evn_rob
 
       owner = 0;
       for (int e = 1; e < LANES; e++) begin
-        if (SPAN_W'(j) >= span_end[e]) begin
+        if (entry_valid[e] && SPAN_W'(j) >= span_end[e]) begin
           owner = e;
         end
       end
@@ -349,6 +350,7 @@ module evn_rob
   logic  [     LANES-1:0][LANE_W-1:0] lq_head_raw;
   lane_t [     LANES-1:0]             lq_head;
   logic  [  LQ_DEPTH-1:0][LANE_W-1:0] lq_entries_raw;
+  logic  [  LQ_DEPTH-1:0]             lq_occupied;
   logic  [  LQ_PTR_W-1:0]             lq_head_ptr;
   logic  [LANE_CNT_W-1:0]             issue_count;
 
@@ -364,6 +366,7 @@ module evn_rob
       .i_pop_count (issue_count),
       .o_head_data (lq_head_raw),
       .o_entries   (lq_entries_raw),
+      .o_occupied  (lq_occupied),
       .o_head      (lq_head_ptr),
       .o_count     (lq_count)
   );
@@ -417,7 +420,8 @@ module evn_rob
   assign out_room = (OUT_CNT_W'(out_count) + OUT_CNT_W'(read_valid_r) < OUT_CNT_W'(OUT_DEPTH));
 
   // Every queue entry looks up its line, so the head pointer only selects
-  // one bit per lane and stays out of the line valid lookup.
+  // one bit per lane and stays out of the line valid lookup. Free entries are
+  // masked by their occupancy bit, so their unwritten fields never reach issue.
   logic [LQ_DEPTH-1:0] entry_ok;
 
   always_comb begin
@@ -434,7 +438,7 @@ module evn_rob
           line_ok = line_valid_r[c][entry.line];
         end
       end
-      entry_ok[k] = !entry.has_line || line_ok;
+      entry_ok[k] = lq_occupied[k] && (!entry.has_line || line_ok);
     end
   end
 

@@ -14,6 +14,7 @@ module evn_rob_queue #(
     input  logic [$clog2(PORTS+1)-1:0]            i_pop_count,
     output logic [          PORTS-1:0][WIDTH-1:0] o_head_data,
     output logic [          DEPTH-1:0][WIDTH-1:0] o_entries,
+    output logic [          DEPTH-1:0]            o_occupied,
     output logic [  $clog2(DEPTH)-1:0]            o_head,
     output logic [$clog2(DEPTH+1)-1:0]            o_count
 );
@@ -26,6 +27,7 @@ module evn_rob_queue #(
   logic [  PTR_W-1:0]            head_r;
   logic [  PTR_W-1:0]            tail_r;
   logic [COUNT_W-1:0]            count_r;
+  logic [  DEPTH-1:0]            occupied_r;
 
   // ==========================================================================
   // Pointers
@@ -39,6 +41,26 @@ module evn_rob_queue #(
       head_r  <= head_r + PTR_W'(i_pop_count);
       tail_r  <= tail_r + PTR_W'(i_push_count);
       count_r <= count_r + COUNT_W'(i_push_count) - COUNT_W'(i_pop_count);
+    end
+  end
+
+  // Entry occupancy
+  // A slot popped and pushed in one cycle stays occupied, so pushes are applied
+  // after pops.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      occupied_r <= '0;
+    end else begin
+      for (int p = 0; p < PORTS; p++) begin
+        if (PORT_W'(p) < i_pop_count) begin
+          occupied_r[head_r+PTR_W'(p)] <= 1'b0;
+        end
+      end
+      for (int p = 0; p < PORTS; p++) begin
+        if (PORT_W'(p) < i_push_count) begin
+          occupied_r[tail_r+PTR_W'(p)] <= 1'b1;
+        end
+      end
     end
   end
 
@@ -59,9 +81,10 @@ module evn_rob_queue #(
     end
   end
 
-  assign o_entries = mem_r;
-  assign o_head    = head_r;
-  assign o_count   = count_r;
+  assign o_entries  = mem_r;
+  assign o_occupied = occupied_r;
+  assign o_head     = head_r;
+  assign o_count    = count_r;
 
   // ==========================================================================
   // Assertions
@@ -77,6 +100,8 @@ module evn_rob_queue #(
   a_push_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     count_r - COUNT_W'(i_pop_count) + COUNT_W'(i_push_count) <= COUNT_W'(DEPTH));
+  a_occupied_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $countones(occupied_r) == int'(count_r));
   a_push_port :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_push_count <= PORT_W'(PORTS));
 `endif
