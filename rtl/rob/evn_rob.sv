@@ -8,8 +8,9 @@
 module evn_rob
   import evn_pkg::*;
 #(
-    parameter int NUM_CHANNELS = 4,
-    parameter int ROB_LINES    = 1024
+    parameter int NUM_CHANNELS  = 4,
+    parameter int ROB_LINES     = 1024,
+    parameter int ORDER_ENTRIES = ORDER_DEPTH
 ) (
     input  logic                            i_clk,
     input  logic                            i_rst_n,
@@ -36,10 +37,10 @@ module evn_rob
   localparam int BANK_DEPTH = PART_LINES / BANKS;
   localparam int BANK_AW = $clog2(BANK_DEPTH);
   localparam int ORD_BANKS = 4;
-  localparam int ORD_DEPTH = ORDER_DEPTH / ORD_BANKS;
+  localparam int ORD_DEPTH = ORDER_ENTRIES / ORD_BANKS;
   localparam int ORD_AW = $clog2(ORD_DEPTH);
-  localparam int ORD_PTR_W = $clog2(ORDER_DEPTH) + 1;
-  localparam int ORD_CNT_W = $clog2(ORDER_DEPTH + 1);
+  localparam int ORD_PTR_W = $clog2(ORDER_ENTRIES) + 1;
+  localparam int ORD_CNT_W = $clog2(ORDER_ENTRIES + 1);
   localparam int WIN_DEPTH = 8;
   localparam int WIN_CNT_W = $clog2(WIN_DEPTH + 1);
   localparam int LQ_DEPTH = 8;
@@ -606,12 +607,14 @@ module evn_rob
   initial begin
     assert (PART_LINES >= BANKS && PART_LINES == (1 << PART_W))
     else $fatal(1, "partition size must be a power of two of at least four lines");
+    assert (ORDER_ENTRIES >= 2 * ORD_BANKS && ORDER_ENTRIES == (1 << (ORD_PTR_W - 1)))
+    else $fatal(1, "order store must hold a power of two of at least eight entries");
   end
 
   // order entries outstanding never pass the order capacity
   a_order_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    tokens_r <= (ORD_CNT_W + 1)'(ORDER_DEPTH));
+    tokens_r <= (ORD_CNT_W + 1)'(ORDER_ENTRIES));
   for (genvar p = 0; p < 2; p++) begin : g_order_check_in
     a_order_pieces :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
