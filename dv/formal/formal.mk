@@ -6,7 +6,7 @@ FORMAL_DIR   := dv/formal
 FORMAL_OUT   := $(abspath $(BUILD))/formal
 FORMAL_JOBS  ?= 3
 FORMAL_LIMIT ?= 1260
-FORMAL_RUNS  := fv_rob-bmc fv_rob-cover \
+FORMAL_RUNS  := fv_rob-bmc fv_rob-cover fv_rob-prove \
                 fv_refresh-prove_all_bank fv_refresh-prove_per_bank \
                 fv_refresh-prove_power fv_refresh-cover \
                 fv_sched-prove_read fv_sched-prove_write fv_sched-prove_hold fv_sched-cover

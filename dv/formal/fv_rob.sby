@@ -5,23 +5,31 @@
 [tasks]
 bmc
 cover
+prove
 
 [options]
-timeout 1200
+timeout 300
 bmc: mode bmc
 bmc: depth 10
 cover: mode cover
 cover: depth 14
+prove: mode prove
+prove: depth 1
 
 [engines]
 bmc: smtbmc bitwuzla
 cover: smtbmc bitwuzla
+prove: smtbmc yices
 
 [script]
-read_slang -D SYNTHESIS -D FORMAL evn_pkg.sv fakeregfile_128x64.sv fakeregfile_64x64.sv fakeregfile_32x46.sv evn_ram_1r1w.sv evn_fifo.sv evn_rob_queue.sv evn_rob.sv fv_rob_sva.sv fv_rob.sv --top fv_rob
+bmc: read_slang -D SYNTHESIS -D FORMAL evn_pkg.sv fakeregfile_128x64.sv fakeregfile_64x64.sv fakeregfile_32x46.sv evn_ram_1r1w.sv evn_fifo.sv evn_rob_queue.sv evn_rob.sv fv_rob_sva.sv fv_rob.sv --top fv_rob
+cover: read_slang -D SYNTHESIS -D FORMAL evn_pkg.sv fakeregfile_128x64.sv fakeregfile_64x64.sv fakeregfile_32x46.sv evn_ram_1r1w.sv evn_fifo.sv evn_rob_queue.sv evn_rob.sv fv_rob_sva.sv fv_rob.sv --top fv_rob
+prove: read_slang -D SYNTHESIS -D FORMAL -D FV_INVARIANTS evn_pkg.sv fakeregfile_128x64.sv fakeregfile_64x64.sv fakeregfile_32x46.sv evn_ram_1r1w.sv evn_fifo.sv evn_rob_queue.sv evn_rob.sv fv_rob_sva.sv fv_rob.sv --top fv_rob
 prep -top fv_rob
 flatten
-memory_map fv_rob/u_rob.g_part* fv_rob/u_rob.u_out* fv_rob/u_check.data_mem_r
+bmc: memory_map fv_rob/u_rob.g_part* fv_rob/u_rob.u_out* fv_rob/u_check.data_mem_r
+cover: memory_map fv_rob/u_rob.g_part* fv_rob/u_rob.u_out* fv_rob/u_check.data_mem_r
+prove: memory_map
 opt -fast
 opt_clean
 
