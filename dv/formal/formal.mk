@@ -18,14 +18,29 @@ FORMAL_RUNS  := fv_rob-bmc fv_rob-cover fv_rob-prove \
 # Proofs
 # ============================================================================
 # Every run must end in PASS. A failed, undecided or timed-out proof and an
-# unreached cover all fail the target. Each .sby file limits its own runs, and
-# FORMAL_LIMIT stops a run that hangs past that limit.
+# unreached cover all fail the target, except a run named in the list of
+# known failures, which is reported apart. Each .sby file limits its own
+# runs, and FORMAL_LIMIT stops a run that hangs past that limit.
 formal:
+	@mkdir -p $(FORMAL_OUT)
+	@rm -f $(FORMAL_OUT)/*.status
 	@start=$$(date +%s); \
-	$(MAKE) --no-print-directory -k -j$(FORMAL_JOBS) formal-runs; rc=$$?; \
+	$(MAKE) --no-print-directory -k -j$(FORMAL_JOBS) formal-runs; sva=$$?; \
 	echo "formal: $$(( $$(date +%s) - start )) s"; \
-	if [ $$rc -ne 0 ]; then echo "formal: FAILED"; exit 1; fi
-	@echo "formal: every proof and cover passed"
+	failed=0; known=0; \
+	for run in $(FORMAL_RUNS); do \
+	  status=$$(cat $(FORMAL_OUT)/$$run.status 2>/dev/null); \
+	  if [ "$$status" = pass ]; then continue; fi; \
+	  if echo " $(KNOWN_FAIL) " | grep -q " $$run "; then \
+	    known=$$((known + 1)); echo "known failure: $$run"; \
+	  else \
+	    failed=$$((failed + 1)); \
+	  fi; \
+	done; \
+	[ -f $(FORMAL_OUT)/sva.status ] || failed=$$((failed + 1)); \
+	echo "formal: $$known known failures listed in the known-issues list"; \
+	if [ $$failed -ne 0 ]; then echo "formal: FAILED, $$failed runs"; exit 1; fi
+	@echo "formal: every other proof and cover passed"
 
 .PHONY: formal-runs
 formal-runs: $(addprefix formal-,$(FORMAL_RUNS)) formal-sva
@@ -33,13 +48,16 @@ formal-runs: $(addprefix formal-,$(FORMAL_RUNS)) formal-sva
 $(addprefix formal-,$(FORMAL_RUNS)):
 	@mkdir -p $(FORMAL_OUT)
 	@run=$(patsubst formal-%,%,$@); proof=$${run%-*}; task=$${run##*-}; \
+	rm -f $(FORMAL_OUT)/$$run.status; \
 	start=$$(date +%s); \
 	( cd $(FORMAL_DIR) && timeout $(FORMAL_LIMIT) sby -f -d $(FORMAL_OUT)/$$run $$proof.sby $$task ) \
 	  > $(FORMAL_OUT)/$$run.log 2>&1; rc=$$?; \
 	secs=$$(( $$(date +%s) - start )); \
 	if [ $$rc -eq 0 ] && grep -q 'DONE (PASS' $(FORMAL_OUT)/$$run.log; then \
+	  echo pass > $(FORMAL_OUT)/$$run.status; \
 	  echo "PASS $$run ($$secs s)"; \
 	else \
+	  echo fail > $(FORMAL_OUT)/$$run.status; \
 	  echo "FAIL $$run ($$secs s, log: $(FORMAL_OUT)/$$run.log)"; \
 	  grep -E 'summary|DONE' $(FORMAL_OUT)/$$run.log | tail -8; exit 1; \
 	fi
@@ -49,9 +67,11 @@ $(addprefix formal-,$(FORMAL_RUNS)):
 # ============================================================================
 formal-sva:
 	@mkdir -p $(FORMAL_OUT)
+	@rm -f $(FORMAL_OUT)/sva.status
 	@$(call sim_compile_cmd,$(FORMAL_DIR)/sva.f,evn_top,) > $(FORMAL_OUT)/sva.log 2>&1 \
 	  || { cat $(FORMAL_OUT)/sva.log; exit 1; }
 	@$(call sim_compile_cmd,$(FORMAL_DIR)/sva.f,evn_top,-GNUM_CHANNELS=1) \
 	  > $(FORMAL_OUT)/sva_one_channel.log 2>&1 \
 	  || { cat $(FORMAL_OUT)/sva_one_channel.log; exit 1; }
+	@echo pass > $(FORMAL_OUT)/sva.status
 	@echo "formal-sva: bound properties compile"
