@@ -206,12 +206,14 @@ module evn_pool
   // ==========================================================================
   prep_t [PIPES-1:0] prep;
 
+  // The preparation registers the row header itself, so it takes the step
+  // one stage early and its products stay clear of its input wiring.
   for (genvar p = 0; p < PIPES; p++) begin : g_prep
     evn_pool_prep u_prep (
         .i_clk   (i_clk),
-        .i_scale (step_1_r.row[p].scale),
-        .i_bias  (step_1_r.row[p].bias),
-        .i_weight(step_1_r.row[p].weight),
+        .i_scale (step.row[p].scale),
+        .i_bias  (step.row[p].bias),
+        .i_weight(step.row[p].weight),
         .o_prep  (prep[p])
     );
   end

@@ -36,6 +36,19 @@ module evn_pool_prep
   endfunction
 
   // ==========================================================================
+  // Stage 0: row header
+  // ==========================================================================
+  logic [FP16_W-1:0] scale_r;
+  logic [FP16_W-1:0] bias_r;
+  logic [FP16_W-1:0] weight_r;
+
+  always_ff @(posedge i_clk) begin
+    scale_r  <= i_scale;
+    bias_r   <= i_bias;
+    weight_r <= i_weight;
+  end
+
+  // ==========================================================================
   // Stage 1: products
   // ==========================================================================
   // An FP16 product has at most 22 significant bits, so w*s and w*b are exact
@@ -62,8 +75,8 @@ module evn_pool_prep
   product_t c_s2_r;
 
   always_ff @(posedge i_clk) begin
-    a_s2_r <= multiply(unpack_half(i_weight), unpack_half(i_scale));
-    c_s2_r <= multiply(unpack_half(i_weight), unpack_half(i_bias));
+    a_s2_r <= multiply(unpack_half(weight_r), unpack_half(scale_r));
+    c_s2_r <= multiply(unpack_half(weight_r), unpack_half(bias_r));
   end
 
   // ==========================================================================
