@@ -180,10 +180,25 @@ module evn_amap
     end
   end
 
+  // The slot geometry is looked up at capture, so the lane's product starts
+  // from flops. A job written in the capture cycle is taken from its port.
+  logic [1:0][BURST_ADDR_W-1:0] s0_base_r;
+  logic [1:0][    STRIDE_W-1:0] s0_stride_r;
+  logic [1:0][    NBURST_W-1:0] s0_bursts_r;
+
   always_ff @(posedge i_clk) begin
     for (int l = 0; l < 2; l++) begin
       if (accept[l]) begin
         s0_tok_r[l] <= i_tok[l];
+        if (i_job_valid && (i_job.slot == i_tok[l].slot)) begin
+          s0_base_r[l]   <= i_job.table_base;
+          s0_stride_r[l] <= i_job.stride;
+          s0_bursts_r[l] <= record_bursts(i_job.dim);
+        end else begin
+          s0_base_r[l]   <= slot_base_r[i_tok[l].slot];
+          s0_stride_r[l] <= slot_stride_r[i_tok[l].slot];
+          s0_bursts_r[l] <= slot_bursts_r[i_tok[l].slot];
+        end
       end
     end
   end
@@ -211,9 +226,9 @@ module evn_amap
         .i_cfg   (i_cfg),
         .i_valid (s0_valid_r[l]),
         .i_tok   (s0_tok_r[l]),
-        .i_base  (slot_base_r[s0_tok_r[l].slot]),
-        .i_stride(slot_stride_r[s0_tok_r[l].slot]),
-        .i_bursts(slot_bursts_r[s0_tok_r[l].slot]),
+        .i_base  (s0_base_r[l]),
+        .i_stride(s0_stride_r[l]),
+        .i_bursts(s0_bursts_r[l]),
         .o_valid (lane_valid[l]),
         .o_tok   (lane_tok[l]),
         .o_split (lane_split[l]),
