@@ -52,6 +52,7 @@ module evn_cmdarb
   localparam int OFFER_COL      = 0;
   localparam int OFFER_ROW      = 1;
   localparam int OFFER_REF      = 2;
+  localparam int CMD_KINDS      = 1 << $bits(cmd_e);
 
   // ==========================================================================
   // Timers and legality
@@ -69,6 +70,9 @@ module evn_cmdarb
   logic [1:0]                legal_pdx;
   logic                      act_pair;
   logic [NUM_BANKS-1:0]      bank_open;
+  logic [1:0][CMD_KINDS-1:0]       issue_kind;
+  logic [1:0][NUM_BANKS-1:0]       issue_bank;
+  logic [1:0][NUM_BANK_GROUPS-1:0] issue_group;
 
   evn_cmdarb_timers #(
     .NUM_BANKS (NUM_BANKS)
@@ -78,6 +82,9 @@ module evn_cmdarb
     .i_timing      (i_timing),
     .i_issue_valid (o_issue_valid),
     .i_issue       (o_issue),
+    .i_issue_kind  (issue_kind),
+    .i_issue_bank  (issue_bank),
+    .i_issue_group (issue_group),
     .o_legal_act   (legal_act),
     .o_legal_pre   (legal_pre),
     .o_legal_rd    (legal_rd),
@@ -280,6 +287,41 @@ module evn_cmdarb
     if (init_valid) begin
       o_issue_valid[0] = 1'b1;
       o_issue[0]       = init_cmd;
+    end
+  end
+
+  // Each offer's command, bank and bank group are decoded ahead of the grant,
+  // and the grant only steers the decoded selects to the timers. This keeps
+  // the field compares off the path from the offers to the legality flops.
+  logic [OFFERS-1:0][      CMD_KINDS-1:0] offer_kind;
+  logic [OFFERS-1:0][      NUM_BANKS-1:0] offer_bank_hit;
+  logic [OFFERS-1:0][NUM_BANK_GROUPS-1:0] offer_group_hit;
+
+  always_comb begin
+    for (int k = 0; k < OFFERS; k++) begin
+      offer_kind[k]      = CMD_KINDS'(1) << offer[k].cmd;
+      offer_bank_hit[k]  = NUM_BANKS'(1) << offer_bank[k];
+      offer_group_hit[k] = NUM_BANK_GROUPS'(1) << offer[k].bg;
+    end
+  end
+
+  always_comb begin
+    issue_kind  = '0;
+    issue_bank  = '0;
+    issue_group = '0;
+    for (int s = 0; s < 2; s++) begin
+      for (int k = 0; k < OFFERS; k++) begin
+        if (grant[k] && (grant_slot[k] == 1'(s))) begin
+          issue_kind[s]  |= offer_kind[k];
+          issue_bank[s]  |= offer_bank_hit[k];
+          issue_group[s] |= offer_group_hit[k];
+        end
+      end
+    end
+    if (init_valid) begin
+      issue_kind[0]  = CMD_KINDS'(1) << init_cmd.cmd;
+      issue_bank[0]  = NUM_BANKS'(1) << {init_cmd.bg, init_cmd.ba[BA_USED_W-1:0]};
+      issue_group[0] = NUM_BANK_GROUPS'(1) << init_cmd.bg;
     end
   end
 

@@ -5,13 +5,17 @@
 module evn_cmdarb_timers
   import evn_pkg::*;
 #(
-  parameter int NUM_BANKS = 16
+  parameter int NUM_BANKS = 16,
+  parameter int CMD_KINDS = 1 << $bits(cmd_e)
 ) (
   input  logic                            i_clk,
   input  logic                            i_rst_n,
   input  timing_table_t                   i_timing,
   input  logic [1:0]                      i_issue_valid,
   input  phy_cmd_t [1:0]                  i_issue,
+  input  logic [1:0][CMD_KINDS-1:0]       i_issue_kind,
+  input  logic [1:0][NUM_BANKS-1:0]       i_issue_bank,
+  input  logic [1:0][NUM_BANK_GROUPS-1:0] i_issue_group,
   output logic [1:0][NUM_BANKS-1:0]       o_legal_act,
   output logic [1:0][NUM_BANKS-1:0]       o_legal_pre,
   output logic [1:0][NUM_BANKS-1:0]       o_legal_rd,
@@ -122,25 +126,25 @@ module evn_cmdarb_timers
   logic [1:0]                 slot_reset;
   logic [1:0]                 slot_activate;
   logic [1:0][BANK_IDX_W-1:0] slot_bank;
-  logic [1:0][BG_W-1:0]       slot_bg;
 
+  // The arbiter decodes each offer before the grant, so a slot's command and
+  // bank arrive here as one-hot selects rather than fields to compare.
   always_comb begin
     for (int s = 0; s < 2; s++) begin
-      slot_act[s]      = i_issue_valid[s] && (i_issue[s].cmd == CMD_ACT);
-      slot_pre[s]      = i_issue_valid[s] && (i_issue[s].cmd == CMD_PRE);
-      slot_rd[s]       = i_issue_valid[s] && (i_issue[s].cmd == CMD_RD);
-      slot_wr[s]       = i_issue_valid[s] && (i_issue[s].cmd == CMD_WR);
-      slot_refpb[s]    = i_issue_valid[s] && (i_issue[s].cmd == CMD_REFPB);
-      slot_preab[s]    = i_issue_valid[s] && (i_issue[s].cmd == CMD_PREAB);
-      slot_refab[s]    = i_issue_valid[s] && (i_issue[s].cmd == CMD_REFAB);
-      slot_sre[s]      = i_issue_valid[s] && (i_issue[s].cmd == CMD_SRE);
-      slot_srx[s]      = i_issue_valid[s] && (i_issue[s].cmd == CMD_SRX);
-      slot_pde[s]      = i_issue_valid[s] && (i_issue[s].cmd == CMD_PDE);
-      slot_pdx[s]      = i_issue_valid[s] && (i_issue[s].cmd == CMD_PDX);
-      slot_mrw[s]      = i_issue_valid[s] && (i_issue[s].cmd == CMD_MRW);
-      slot_reset[s]    = i_issue_valid[s] && (i_issue[s].cmd == CMD_RESET);
+      slot_act[s]      = i_issue_kind[s][CMD_ACT];
+      slot_pre[s]      = i_issue_kind[s][CMD_PRE];
+      slot_rd[s]       = i_issue_kind[s][CMD_RD];
+      slot_wr[s]       = i_issue_kind[s][CMD_WR];
+      slot_refpb[s]    = i_issue_kind[s][CMD_REFPB];
+      slot_preab[s]    = i_issue_kind[s][CMD_PREAB];
+      slot_refab[s]    = i_issue_kind[s][CMD_REFAB];
+      slot_sre[s]      = i_issue_kind[s][CMD_SRE];
+      slot_srx[s]      = i_issue_kind[s][CMD_SRX];
+      slot_pde[s]      = i_issue_kind[s][CMD_PDE];
+      slot_pdx[s]      = i_issue_kind[s][CMD_PDX];
+      slot_mrw[s]      = i_issue_kind[s][CMD_MRW];
+      slot_reset[s]    = i_issue_kind[s][CMD_RESET];
       slot_activate[s] = slot_act[s] || slot_refpb[s];
-      slot_bg[s]       = i_issue[s].bg;
       slot_bank[s]     = {i_issue[s].bg, i_issue[s].ba[BA_USED_W-1:0]};
     end
   end
@@ -293,7 +297,7 @@ module evn_cmdarb_timers
     for (int b = 0; b < NUM_BANKS; b++) begin
       open_nxt[b] = open_r[b];
       for (int s = 0; s < 2; s++) begin
-        if (slot_bank[s] == BANK_IDX_W'(b)) begin
+        if (i_issue_bank[s][b]) begin
           if (slot_act[s]) begin
             open_nxt[b] = 1'b1;
           end
@@ -324,12 +328,12 @@ module evn_cmdarb_timers
       wr_limit_nxt[g] = '0;
       for (int s = 0; s < 2; s++) begin
         if (slot_rd[s]) begin
-          rd_limit_nxt[g] = (slot_bg[s] == BG_W'(g)) ? span_r[s][T_CCD_L] : span_r[s][T_CCD_S];
+          rd_limit_nxt[g] = i_issue_group[s][g] ? span_r[s][T_CCD_L] : span_r[s][T_CCD_S];
           wr_limit_nxt[g] = span_r[s][T_RTW];
         end
         if (slot_wr[s]) begin
-          wr_limit_nxt[g] = (slot_bg[s] == BG_W'(g)) ? span_r[s][T_CCD_L] : span_r[s][T_CCD_S];
-          rd_limit_nxt[g] = (slot_bg[s] == BG_W'(g)) ? span_r[s][T_WTR_L] : span_r[s][T_WTR_S];
+          wr_limit_nxt[g] = i_issue_group[s][g] ? span_r[s][T_CCD_L] : span_r[s][T_CCD_S];
+          rd_limit_nxt[g] = i_issue_group[s][g] ? span_r[s][T_WTR_L] : span_r[s][T_WTR_S];
         end
       end
     end
@@ -496,7 +500,7 @@ module evn_cmdarb_timers
       col_reach[b] = stepped_reach(col_now[b]);
       pre_reach[b] = stepped_reach(pre_now[b]);
       for (int s = 0; s < 2; s++) begin
-        if (slot_bank[s] == BANK_IDX_W'(b)) begin
+        if (i_issue_bank[s][b]) begin
           if (slot_act[s]) begin
             act_reach[b] &= span_ok[s][T_RC];
             col_reach[b] &= span_ok[s][T_RCD];
@@ -536,12 +540,12 @@ module evn_cmdarb_timers
       wr_reach[g] = stepped_reach(wr_wait_r[g]) & stepped_reach(wr_limit_r[g]);
       for (int s = 0; s < 2; s++) begin
         if (slot_rd[s]) begin
-          rd_reach[g] &= (slot_bg[s] == BG_W'(g)) ? span_ok[s][T_CCD_L] : span_ok[s][T_CCD_S];
+          rd_reach[g] &= i_issue_group[s][g] ? span_ok[s][T_CCD_L] : span_ok[s][T_CCD_S];
           wr_reach[g] &= span_ok[s][T_RTW];
         end
         if (slot_wr[s]) begin
-          wr_reach[g] &= (slot_bg[s] == BG_W'(g)) ? span_ok[s][T_CCD_L] : span_ok[s][T_CCD_S];
-          rd_reach[g] &= (slot_bg[s] == BG_W'(g)) ? span_ok[s][T_WTR_L] : span_ok[s][T_WTR_S];
+          wr_reach[g] &= i_issue_group[s][g] ? span_ok[s][T_CCD_L] : span_ok[s][T_CCD_S];
+          rd_reach[g] &= i_issue_group[s][g] ? span_ok[s][T_WTR_L] : span_ok[s][T_WTR_S];
         end
       end
     end
@@ -679,6 +683,15 @@ module evn_cmdarb_timers
   // Assertions
   // ==========================================================================
 `ifndef SYNTHESIS
+  // the one-hot selects match the issued fields
+  for (genvar s = 0; s < 2; s++) begin : g_select_check
+    a_kind_matches: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_issue_kind[s] == (i_issue_valid[s] ? CMD_KINDS'(1) << i_issue[s].cmd : '0));
+    a_bank_matches: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_issue_valid[s] |-> (i_issue_bank[s] == NUM_BANKS'(1) << slot_bank[s])
+        && (i_issue_group[s] == NUM_BANK_GROUPS'(1) << i_issue[s].bg));
+  end
+
   // one bank command per bank and cycle
   a_one_per_bank: assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (i_issue_valid == 2'b11) |-> (slot_bank[0] != slot_bank[1])
