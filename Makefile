@@ -122,12 +122,13 @@ $(BUILD)/synth/units_one_channel/unit_cells.rpt: $(SYNTH_SOURCES) tools/synth_un
 # The one-channel build exceeds 40,000 cells, so the layout runs unit by
 # unit. Each block is a unit of the one-channel build. The channel's units
 # take the tested sizes (8 banks, queues of 16), because the channel at the
-# shipped sizes exceeds 40,000 cells. The pooling unit's input, accumulator
-# and output stages exceed 40,000 cells at every size the design takes, so
-# only its preparation stage is laid out.
+# shipped sizes exceeds 40,000 cells. The pooling unit's stages are laid out
+# one by one, and the accumulator at one chunk (D up to 128), because its
+# element registers and drain buffer grow by a chunk for every 128 elements.
 PNR_CONFIG := syn/pnr/config.mk
 PNR_HOOKS  := syn/pnr/corner_report.tcl
-PNR_BLOCKS ?= rob amap load sched cmdarb refresh latency frontend fetch outwr stats pool_prep
+PNR_BLOCKS ?= rob amap load sched cmdarb refresh latency frontend fetch outwr stats pool_prep \
+              pool_in pool_acc pool_out
 
 # The reorder buffer is compared after one edge of reset, and an x of its RTL
 # may match any value. Synthesis takes the reset to be on at the start, and
@@ -160,6 +161,9 @@ outwr_PNR_TOP      := evn_outwr
 stats_PNR_TOP      := evn_stats
 stats_PNR_PARAMS   := NUM_CHANNELS=1 NUM_BANKS=16
 pool_prep_PNR_TOP  := evn_pool_prep
+pool_in_PNR_TOP    := evn_pool_in
+pool_acc_PNR_TOP   := evn_pool_acc
+pool_acc_PNR_PARAMS := MAX_CHUNKS=1
 pool_out_PNR_TOP   := evn_pool_out
 
 PNR_RESULTS := $(foreach block,$(PNR_BLOCKS),$(BUILD)/pnr/$(block)/flow.rpt \
