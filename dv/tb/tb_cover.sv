@@ -153,6 +153,9 @@
   bit [NUM_CHANNELS-1:0] cover_sre_owed;
   bit [NUM_CHANNELS-1:0] cover_column_groups;
 
+  // The queue model follows the channel's ports, which a netlist does not
+  // keep, so the gate run leaves these points unhit.
+`ifndef EVN_GATES
   for (genvar c = 0; c < NUM_CHANNELS; c++) begin : g_cover
     int unsigned  rq_count;
     int unsigned  wq_count;
@@ -302,6 +305,7 @@
       end
     end
   end
+`endif
 
   // ==========================================================================
   // Reset under traffic

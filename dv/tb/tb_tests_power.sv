@@ -74,6 +74,8 @@
           latency_log.push_back(r);
           piece_start.delete(piece_key(c, phy_rd_tag[c]));
         end
+        // a netlist keeps no channel ports, so the gate run skips this probe
+`ifndef EVN_GATES
         if (u_dut.g_channel[c].u_channel.i_rd_valid === 1'b1) begin
           rd_piece_t   piece;
           int unsigned key;
@@ -88,6 +90,7 @@
           last_accept_cycle[c] = cycle;
           if (first_accept_since_pde[c] == 0) first_accept_since_pde[c] = cycle;
         end
+`endif
       end
     end
 
