@@ -146,9 +146,10 @@ load_PNR_TOP       := evn_load
 load_PNR_PARAMS    := NUM_CHANNELS=1 NUM_BANKS=16 WQ_DEPTH=64
 sched_PNR_TOP      := evn_sched
 sched_PNR_PARAMS   := NUM_BANKS=8 RQ_DEPTH=16 WQ_DEPTH=16
+# The arbiter has over 3,200 ports, so its die is sized by the pins
 cmdarb_PNR_TOP     := evn_cmdarb
 cmdarb_PNR_PARAMS  := NUM_BANKS=8
-cmdarb_PNR_UTIL    := 30
+cmdarb_PNR_UTIL    := 25
 refresh_PNR_TOP    := evn_refresh
 refresh_PNR_PARAMS := NUM_BANKS=8
 latency_PNR_TOP    := evn_latency
