@@ -125,10 +125,12 @@ $(BUILD)/synth/units_one_channel/unit_cells.rpt: $(SYNTH_SOURCES) tools/synth_un
 # shipped sizes exceeds 40,000 cells. The pooling unit's stages are laid out
 # one by one, and the accumulator at one chunk (D up to 128), because its
 # element registers and drain buffer grow by a chunk for every 128 elements.
+# The host unit and the channel at the tested sizes are also laid out whole,
+# which covers the logic between their units.
 PNR_CONFIG := syn/pnr/config.mk
 PNR_HOOKS  := syn/pnr/corner_report.tcl
 PNR_BLOCKS ?= rob amap load sched cmdarb refresh latency frontend fetch outwr stats pool_prep \
-              pool_in pool_acc pool_out
+              pool_in pool_acc pool_out host channel
 
 # The reorder buffer is compared after one edge of reset, and an x of its RTL
 # may match any value. Synthesis takes the reset to be on at the start, and
@@ -166,6 +168,10 @@ pool_in_PNR_TOP    := evn_pool_in
 pool_acc_PNR_TOP   := evn_pool_acc
 pool_acc_PNR_PARAMS := MAX_CHUNKS=1
 pool_out_PNR_TOP   := evn_pool_out
+host_PNR_TOP       := evn_host
+host_PNR_PARAMS    := NUM_CHANNELS=1 NUM_BANKS=16 RQ_DEPTH=64 ROB_KBYTES=32 DIM_LIMIT=512
+channel_PNR_TOP    := evn_channel
+channel_PNR_PARAMS := NUM_BANKS=8 RQ_DEPTH=16 WQ_DEPTH=16 PART_LINES=1024
 
 PNR_RESULTS := $(foreach block,$(PNR_BLOCKS),$(BUILD)/pnr/$(block)/flow.rpt \
                  $(BUILD)/pnr/$(block)/eq/result.rpt)
