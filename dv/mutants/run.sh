@@ -28,7 +28,7 @@ report() {
 # ============================================================================
 rm -rf "$copy"
 mkdir -p "$copy"
-rsync -a --exclude=/build --exclude=/.git ./ "$copy/"
+rsync -a --exclude="/build*" --exclude=/.git ./ "$copy/"
 
 # The old text is sought over the whole file and the match nearest the
 # recorded line wins, because edits above it move the line.
