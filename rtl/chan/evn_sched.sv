@@ -44,6 +44,9 @@ module evn_sched
   localparam int RQ_IDX_W = $clog2(RQ_DEPTH);
   localparam int WQ_IDX_W = $clog2(WQ_DEPTH);
   localparam int BANK_IDX_W = $clog2(NUM_BANKS);
+  // Builds below eight banks have a single bank group, group 0, which is the
+  // small build of the proofs.
+  localparam int BA_USED_W = (BANK_IDX_W > BG_W) ? BANK_IDX_W - BG_W : BANK_IDX_W;
   localparam int AGE_W = 16;
   localparam int RQ_COUNT_W = $clog2(RQ_DEPTH + 1);
   localparam int WQ_COUNT_W = $clog2(WQ_DEPTH + 1);
@@ -220,7 +223,7 @@ module evn_sched
   logic [NUM_BANKS-1:0]  head_miss;
   logic [BANK_IDX_W-1:0] col_bank;
 
-  assign col_bank = {o_col.bg, o_col.ba[BANK_IDX_W-BG_W-1:0]};
+  assign col_bank = BANK_IDX_W'({o_col.bg, o_col.ba[BA_USED_W-1:0]});
 
   always_comb begin
     left = '0;
@@ -566,7 +569,7 @@ module evn_sched
   // progress.
   a_withhold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (o_col_valid && withhold[{o_col.bg, o_col.ba[BANK_IDX_W-BG_W-1:0]}])
+    (o_col_valid && withhold[BANK_IDX_W'({o_col.bg, o_col.ba[BA_USED_W-1:0]})])
     |-> (o_col.cmd == CMD_RD && rq_started[rd_issue_idx]));
 
   // Age-cap progress: the first stage never passes over an older ready read
@@ -578,7 +581,7 @@ module evn_sched
       cap_passed[g] = 1'b0;
       for (int e = 0; e < RQ_DEPTH; e++) begin
         if (u_rdq.col_valid_nxt[g] && u_rdq.col_cand[e] && u_rdq.over_r[e]
-            && (rq_bank[e][BANK_IDX_W-1-:BG_W] == BG_W'(g))
+            && (BG_W'(rq_bank[e] >> BA_USED_W) == BG_W'(g))
             && (rq_age[e] > u_rdq.col_age_nxt[g])) begin
           cap_passed[g] = 1'b1;
         end

@@ -7,7 +7,7 @@ module evn_sched_bank
 #(
     parameter  int NUM_BANKS  = 16,
     localparam int BANK_IDX_W = $clog2(NUM_BANKS),
-    localparam int BA_USED_W  = BANK_IDX_W - BG_W
+    localparam int BA_USED_W  = (BANK_IDX_W > BG_W) ? BANK_IDX_W - BG_W : BANK_IDX_W
 ) (
     input  logic                                     i_clk,
     input  logic                                     i_rst_n,
@@ -59,7 +59,7 @@ module evn_sched_bank
     change = '0;
     for (int s = 0; s < 2; s++) begin
       logic [BANK_IDX_W-1:0] bank;
-      bank = {i_issue[s].bg, i_issue[s].ba[BA_USED_W-1:0]};
+      bank = BANK_IDX_W'({i_issue[s].bg, i_issue[s].ba[BA_USED_W-1:0]});
       if (i_issue_valid[s]) begin
         case (i_issue[s].cmd)
           CMD_ACT, CMD_PRE, CMD_REFPB: begin
@@ -91,7 +91,7 @@ module evn_sched_bank
     o_act_row   = '0;
     o_close     = '0;
     for (int s = 0; s < 2; s++) begin
-      slot_bank[s]  = {issue_r[s].bg, issue_r[s].ba[BA_USED_W-1:0]};
+      slot_bank[s]  = BANK_IDX_W'({issue_r[s].bg, issue_r[s].ba[BA_USED_W-1:0]});
       o_act_bank[s] = slot_bank[s];
       o_act_row[s]  = issue_r[s].row;
       if (issue_valid_r[s]) begin

@@ -8,7 +8,8 @@ module evn_sched_order
     parameter  int NUM_BANKS  = 16,
     parameter  int DEPTH      = 64,
     localparam int IDX_W      = $clog2(DEPTH),
-    localparam int BANK_IDX_W = $clog2(NUM_BANKS)
+    localparam int BANK_IDX_W = $clog2(NUM_BANKS),
+    localparam int BA_USED_W  = (BANK_IDX_W > BG_W) ? BANK_IDX_W - BG_W : BANK_IDX_W
 ) (
     input  logic                                  i_clk,
     input  logic                                  i_rst_n,
@@ -47,7 +48,7 @@ module evn_sched_order
       o_same_group[i][i] = 1'b1;
       same_bank[i][i]    = 1'b1;
       for (int j = i + 1; j < DEPTH; j++) begin
-        o_same_group[i][j] = (i_bank[i][BANK_IDX_W-1-:BG_W] == i_bank[j][BANK_IDX_W-1-:BG_W]);
+        o_same_group[i][j] = (BG_W'(i_bank[i] >> BA_USED_W) == BG_W'(i_bank[j] >> BA_USED_W));
         same_bank[i][j]    = (i_bank[i] == i_bank[j]);
         o_same_group[j][i] = o_same_group[i][j];
         same_bank[j][i]    = same_bank[i][j];

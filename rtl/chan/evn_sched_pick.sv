@@ -12,7 +12,7 @@ module evn_sched_pick
     localparam int WQ_IDX_W   = $clog2(WQ_DEPTH),
     localparam int IDX_W      = (RQ_IDX_W > WQ_IDX_W) ? RQ_IDX_W : WQ_IDX_W,
     localparam int BANK_IDX_W = $clog2(NUM_BANKS),
-    localparam int BA_USED_W  = BANK_IDX_W - BG_W,
+    localparam int BA_USED_W  = (BANK_IDX_W > BG_W) ? BANK_IDX_W - BG_W : BANK_IDX_W,
     localparam int AGE_W      = 16
 ) (
     input logic i_clk,
@@ -90,7 +90,7 @@ module evn_sched_pick
   logic [BANK_IDX_W-1:0] prev_bank_r;
   logic [      BG_W-1:0] last_bg;
 
-  assign last_bg = last_bank_r[BANK_IDX_W-1-:BG_W];
+  assign last_bg = BG_W'(last_bank_r >> BA_USED_W);
 
   // ==========================================================================
   // Column readiness
@@ -244,7 +244,7 @@ module evn_sched_pick
     o_col_valid = |col_win;
     o_col       = '0;
     o_col.cmd   = col_is_wr ? CMD_WR : CMD_RD;
-    o_col.bg    = col_sel_bank[BANK_IDX_W-1-:BG_W];
+    o_col.bg    = BG_W'(col_sel_bank >> BA_USED_W);
     o_col.ba    = BA_W'(col_sel_bank[BA_USED_W-1:0]);
     o_col.col   = sel_col;
     o_col.ap    = (col_is_wr || (rd_sel_left == NBURST_W'(1))) && !i_keep_open[col_sel_bank];
@@ -303,7 +303,7 @@ module evn_sched_pick
     o_row_valid = |row_win;
     o_row       = '0;
     o_row.cmd   = row_sel_act ? CMD_ACT : CMD_PRE;
-    o_row.bg    = row_sel_bank[BANK_IDX_W-1-:BG_W];
+    o_row.bg    = BG_W'(row_sel_bank >> BA_USED_W);
     o_row.ba    = BA_W'(row_sel_bank[BA_USED_W-1:0]);
     o_row.row   = row_sel_act ? row_sel_row : '0;
   end

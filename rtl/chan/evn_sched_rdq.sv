@@ -11,7 +11,7 @@ module evn_sched_rdq
     localparam int IDX_W      = $clog2(DEPTH),
     localparam int WQ_IDX_W   = $clog2(WQ_DEPTH),
     localparam int BANK_IDX_W = $clog2(NUM_BANKS),
-    localparam int BA_USED_W  = BANK_IDX_W - BG_W,
+    localparam int BA_USED_W  = (BANK_IDX_W > BG_W) ? BANK_IDX_W - BG_W : BANK_IDX_W,
     localparam int AGE_W      = 16,
     localparam int COUNT_W    = $clog2(DEPTH + 1)
 ) (
@@ -134,7 +134,7 @@ module evn_sched_rdq
     end
   end
 
-  assign push_bank = {i_piece.bg, i_piece.ba[BA_USED_W-1:0]};
+  assign push_bank = BANK_IDX_W'({i_piece.bg, i_piece.ba[BA_USED_W-1:0]});
   assign push_hit  = i_open_nxt[push_bank] && (i_row_nxt[push_bank] == i_piece.row);
 
   // ==========================================================================
@@ -294,7 +294,7 @@ module evn_sched_rdq
     group_busy = '0;
     for (int e = 0; e < DEPTH; e++) begin
       if (valid_r[e] && started_r[e]) begin
-        group_busy[bank_r[e][BANK_IDX_W-1-:BG_W]] = 1'b1;
+        group_busy[BG_W'(bank_r[e] >> BA_USED_W)] = 1'b1;
       end
     end
     for (int e = 0; e < DEPTH; e++) begin
@@ -305,7 +305,7 @@ module evn_sched_rdq
                   && ((!i_withhold[bank_r[e]] && (!i_hold[bank_r[e]] || head[e])) || started_r[e]);
       row_ok[e] = eligible[e] && !hit_r[e] && i_rowable[bank_r[e]]
                   && (!i_hold[bank_r[e]] || head[e]);
-      col_cand[e] = col_ok[e] && (started_r[e] || !group_busy[bank_r[e][BANK_IDX_W-1-:BG_W]]);
+      col_cand[e] = col_ok[e] && (started_r[e] || !group_busy[BG_W'(bank_r[e] >> BA_USED_W)]);
     end
   end
 
@@ -370,7 +370,7 @@ module evn_sched_rdq
     row_age_nxt     = '0;
     for (int g = 0; g < 4; g++) begin
       for (int e = 0; e < DEPTH; e++) begin
-        if (col_win[e] && (bank_r[e][BANK_IDX_W-1-:BG_W] == BG_W'(g))) begin
+        if (col_win[e] && (BG_W'(bank_r[e] >> BA_USED_W) == BG_W'(g))) begin
           col_valid_nxt[g] = 1'b1;
           col_idx_nxt[g] |= IDX_W'(e);
           col_bank_nxt[g] |= bank_r[e];
@@ -381,7 +381,7 @@ module evn_sched_rdq
           col_age_nxt[g] |= age_r[e];
           col_over_nxt[g] |= over_r[e];
         end
-        if (row_win[e] && (bank_r[e][BANK_IDX_W-1-:BG_W] == BG_W'(g))) begin
+        if (row_win[e] && (BG_W'(bank_r[e] >> BA_USED_W) == BG_W'(g))) begin
           row_valid_nxt[g] = 1'b1;
           row_bank_nxt[g] |= bank_r[e];
           row_row_nxt[g] |= row_r[e];

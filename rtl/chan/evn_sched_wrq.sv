@@ -11,7 +11,7 @@ module evn_sched_wrq
     localparam int IDX_W      = $clog2(DEPTH),
     localparam int RQ_IDX_W   = $clog2(RQ_DEPTH),
     localparam int BANK_IDX_W = $clog2(NUM_BANKS),
-    localparam int BA_USED_W  = BANK_IDX_W - BG_W,
+    localparam int BA_USED_W  = (BANK_IDX_W > BG_W) ? BANK_IDX_W - BG_W : BANK_IDX_W,
     localparam int AGE_W      = 16,
     localparam int COUNT_W    = $clog2(DEPTH + 1),
     localparam int DATA_W     = LINE_W + LINE_BYTES
@@ -123,7 +123,7 @@ module evn_sched_wrq
     end
   end
 
-  assign push_bank   = {i_burst.bg, i_burst.ba[BA_USED_W-1:0]};
+  assign push_bank   = BANK_IDX_W'({i_burst.bg, i_burst.ba[BA_USED_W-1:0]});
   assign push_hit    = i_open_nxt[push_bank] && (i_row_nxt[push_bank] == i_burst.row);
   assign o_push_idx  = alloc_idx;
   assign o_push_bank = push_bank;
@@ -353,7 +353,7 @@ module evn_sched_wrq
     row_age_nxt   = '0;
     for (int g = 0; g < 4; g++) begin
       for (int e = 0; e < DEPTH; e++) begin
-        if (col_win[e] && (bank_r[e][BANK_IDX_W-1-:BG_W] == BG_W'(g))) begin
+        if (col_win[e] && (BG_W'(bank_r[e] >> BA_USED_W) == BG_W'(g))) begin
           col_valid_nxt[g] = 1'b1;
           col_idx_nxt[g] |= IDX_W'(e);
           col_bank_nxt[g] |= bank_r[e];
@@ -361,7 +361,7 @@ module evn_sched_wrq
           col_age_nxt[g] |= age_r[e];
           col_over_nxt[g] |= over_r[e];
         end
-        if (row_win[e] && (bank_r[e][BANK_IDX_W-1-:BG_W] == BG_W'(g))) begin
+        if (row_win[e] && (BG_W'(bank_r[e] >> BA_USED_W) == BG_W'(g))) begin
           row_valid_nxt[g] = 1'b1;
           row_bank_nxt[g] |= bank_r[e];
           row_row_nxt[g] |= row_r[e];
