@@ -9,24 +9,24 @@ prove_hold
 cover
 
 [options]
-timeout 600
+timeout 300
 prove_read: mode prove
+prove_read: depth 10
 prove_write: mode prove
+prove_write: depth 10
 prove_hold: mode prove
+prove_hold: depth 6
 cover: mode cover
 cover: depth 24
 
 [engines]
-prove_read: abc pdr
-prove_write: abc pdr
-prove_hold: abc pdr
-cover: smtbmc yices
+smtbmc yices
 
 [script]
-prove_read: read_slang -D SYNTHESIS -D FORMAL evn_pkg.sv evn_ram_1r1w.sv evn_sched_age.sv evn_sched_oldest.sv evn_sched_order.sv evn_sched_bank.sv evn_sched_rdq.sv evn_sched_wrq.sv evn_sched_pick.sv evn_sched.sv fv_sched_sva.sv fv_sched.sv --top fv_sched -G CHECKS=1
-prove_write: read_slang -D SYNTHESIS -D FORMAL evn_pkg.sv evn_ram_1r1w.sv evn_sched_age.sv evn_sched_oldest.sv evn_sched_order.sv evn_sched_bank.sv evn_sched_rdq.sv evn_sched_wrq.sv evn_sched_pick.sv evn_sched.sv fv_sched_sva.sv fv_sched.sv --top fv_sched -G CHECKS=2
+prove_read: read_slang -D SYNTHESIS -D FORMAL evn_pkg.sv evn_ram_1r1w.sv evn_sched_age.sv evn_sched_oldest.sv evn_sched_order.sv evn_sched_bank.sv evn_sched_rdq.sv evn_sched_wrq.sv evn_sched_pick.sv evn_sched.sv fv_sched_sva.sv fv_sched.sv --top fv_sched -G CHECKS=9
+prove_write: read_slang -D SYNTHESIS -D FORMAL evn_pkg.sv evn_ram_1r1w.sv evn_sched_age.sv evn_sched_oldest.sv evn_sched_order.sv evn_sched_bank.sv evn_sched_rdq.sv evn_sched_wrq.sv evn_sched_pick.sv evn_sched.sv fv_sched_sva.sv fv_sched.sv --top fv_sched -G CHECKS=10
 prove_hold: read_slang -D SYNTHESIS -D FORMAL evn_pkg.sv evn_ram_1r1w.sv evn_sched_age.sv evn_sched_oldest.sv evn_sched_order.sv evn_sched_bank.sv evn_sched_rdq.sv evn_sched_wrq.sv evn_sched_pick.sv evn_sched.sv fv_sched_sva.sv fv_sched.sv --top fv_sched -G CHECKS=4
-cover: read_slang -D SYNTHESIS -D FORMAL evn_pkg.sv evn_ram_1r1w.sv evn_sched_age.sv evn_sched_oldest.sv evn_sched_order.sv evn_sched_bank.sv evn_sched_rdq.sv evn_sched_wrq.sv evn_sched_pick.sv evn_sched.sv fv_sched_sva.sv fv_sched.sv --top fv_sched
+cover: read_slang -D SYNTHESIS -D FORMAL evn_pkg.sv evn_ram_1r1w.sv evn_sched_age.sv evn_sched_oldest.sv evn_sched_order.sv evn_sched_bank.sv evn_sched_rdq.sv evn_sched_wrq.sv evn_sched_pick.sv evn_sched.sv fv_sched_sva.sv fv_sched.sv --top fv_sched -G CHECKS=0
 prep -top fv_sched
 
 [files]

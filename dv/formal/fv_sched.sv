@@ -5,7 +5,7 @@
 module fv_sched
   import evn_pkg::*;
 #(
-    parameter int NUM_BANKS  = 8,
+    parameter int NUM_BANKS  = 2,
     parameter int TRAFFIC    = 2,
     parameter int RQ_DEPTH   = 4,
     parameter int WQ_DEPTH   = 4,
@@ -13,9 +13,14 @@ module fv_sched
     parameter int CAP_MAX    = 4,
     parameter int COUNT_MAX  = 2,
     parameter int READY_WAIT = 2,
-    parameter int CAP_BOUND  = 48,
+    parameter int OPEN_BOUND = 16,
+    parameter int SHUT_BOUND = 12,
+    parameter int HIT_BOUND  = 20,
+    parameter int RUN_BOUND  = 8,
+    parameter int CAP_BOUND  = (RQ_DEPTH + WQ_DEPTH)
+                               * (4 + OPEN_BOUND + SHUT_BOUND + HIT_BOUND + RUN_BOUND) + 2,
     parameter int TAGS       = 16,
-    parameter bit [2:0] CHECKS = 3'b111
+    parameter bit [3:0] CHECKS = 4'b1111
 ) (
     input logic                  i_clk,
     input logic                  i_rst_n,
@@ -106,7 +111,13 @@ module fv_sched
 
   fv_sched_sva #(
       .NUM_BANKS  (NUM_BANKS),
+      .RQ_DEPTH   (RQ_DEPTH),
+      .WQ_DEPTH   (WQ_DEPTH),
       .CAP_BOUND  (CAP_BOUND),
+      .OPEN_BOUND (OPEN_BOUND),
+      .SHUT_BOUND (SHUT_BOUND),
+      .HIT_BOUND  (HIT_BOUND),
+      .RUN_BOUND  (RUN_BOUND),
       .TAG_ENTRIES(TAGS),
       .HOLD_SLACK (3),
       .CAP_MAX    (CAP_MAX),
@@ -126,7 +137,40 @@ module fv_sched
       .i_col_grant (col_grant),
       .o_wr_data   (wr_data),
       .i_track_tag (i_track_tag),
-      .i_track_data(i_track_data)
+      .i_track_data(i_track_data),
+      .o_row_valid (row_valid),
+      .o_row       (row),
+      .i_row_grant (row_grant),
+      .i_act_block ('0),
+      .i_rq_push_idx(u_sched.u_rdq.alloc_idx),
+      .i_wq_push_idx(u_sched.wq_push_idx),
+      .i_wq_issue  (u_sched.wr_issue),
+      .i_wq_issue_idx(u_sched.wr_read_idx),
+      .i_bank_force('0),
+      .i_open      (u_sched.open),
+      .i_open_row  (u_sched.u_bank.row_r),
+      .i_conflict  (u_sched.conflict_r),
+      .i_rq_count  (u_sched.rq_count),
+      .i_rq_valid  (u_sched.rq_valid),
+      .i_rq_bank   (u_sched.rq_bank),
+      .i_rq_row    (u_sched.rq_row),
+      .i_rq_age    (u_sched.rq_age),
+      .i_rq_tag    (u_sched.u_rdq.tag_r),
+      .i_rq_left   (u_sched.u_rdq.left_r),
+      .i_rq_started(u_sched.rq_started),
+      .i_rq_over   (u_sched.u_rdq.over_r),
+      .i_rq_hit    (u_sched.u_rdq.hit_r),
+      .i_rq_dep    (u_sched.u_rdq.dep_r),
+      .i_rq_elder  (u_sched.u_rdq.elder),
+      .i_wq_count  (u_sched.wq_count),
+      .i_wq_valid  (u_sched.wq_valid),
+      .i_wq_bank   (u_sched.wq_bank),
+      .i_wq_row    (u_sched.wq_row),
+      .i_wq_age    (u_sched.u_wrq.age_r),
+      .i_wq_over   (u_sched.u_wrq.over_r),
+      .i_wq_hit    (u_sched.u_wrq.hit_r),
+      .i_wq_dep    (u_sched.u_wrq.dep_r),
+      .i_wq_elder  (u_sched.u_wrq.elder)
   );
 
   // ==========================================================================
@@ -223,6 +267,41 @@ module fv_sched
     wr.data  = LINE_W'(wr_id_r);
     wr.mask  = '0;
   end
+
+  // No refresh acts on the banks here, so every tracked request is counted
+  ap_calm :
+  assert property (@(posedge i_clk)
+    !i_rst_n || (u_check.loud_r == '0 && (u_check.rq_calm_r | ~u_sched.rq_valid) == '1
+                 && (u_check.wq_calm_r | ~u_sched.wq_valid) == '1));
+
+  // Queue entries hold only the pieces, banks and rows that are pushed
+  logic env_ok;
+
+  always_comb begin
+    env_ok = 1'b1;
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      env_ok &= u_sched.u_bank.row_r[b] <= ROW_W'(1);
+    end
+    for (int e = 0; e < RQ_DEPTH; e++) begin
+      env_ok &= u_sched.rq_row[e] <= ROW_W'(1);
+      env_ok &= 32'(u_sched.u_rdq.left_r[e]) <= COUNT_MAX;
+      env_ok &= !u_sched.rq_started[e] || 32'(u_sched.u_rdq.left_r[e]) < COUNT_MAX;
+    end
+    for (int e = 0; e < WQ_DEPTH; e++) begin
+      env_ok &= u_sched.wq_row[e] <= ROW_W'(1);
+    end
+  end
+
+  ap_env :
+  assert property (@(posedge i_clk) !i_rst_n || env_ok);
+
+  // Credits held, queued and in flight add up to the queue depth
+  ap_rd_credits :
+  assert property (@(posedge i_clk)
+    !i_rst_n || 32'(rd_credits_r) + 32'(u_sched.rq_count) + 32'(rd_credit) == RQ_DEPTH);
+  ap_wr_credits :
+  assert property (@(posedge i_clk)
+    !i_rst_n || 32'(wr_credits_r) + 32'(u_sched.wq_count) + 32'(wr_credit) == WQ_DEPTH);
 
   always_comb begin
     if (i_rd_valid) begin

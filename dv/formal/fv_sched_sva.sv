@@ -6,11 +6,17 @@ module fv_sched_sva
   import evn_pkg::*;
 #(
     parameter int NUM_BANKS   = 16,
+    parameter int RQ_DEPTH    = 64,
+    parameter int WQ_DEPTH    = 64,
     parameter int CAP_BOUND   = 64,
     parameter int TAG_ENTRIES = 1024,
     parameter int HOLD_SLACK  = 3,
+    parameter int OPEN_BOUND  = 1024,
+    parameter int SHUT_BOUND  = 1024,
+    parameter int HIT_BOUND   = 1024,
+    parameter int RUN_BOUND   = 1024,
     parameter int CAP_MAX     = 65535,
-    parameter bit [2:0] CHECKS = 3'b111
+    parameter bit [3:0] CHECKS = 4'b1111
 ) (
     input logic       i_clk,
     input logic       i_rst_n,
@@ -26,13 +32,49 @@ module fv_sched_sva
     input logic       i_col_grant,
     input logic [LINE_W-1:0] o_wr_data,
     input logic [ROB_LINE_W-1:0] i_track_tag,
-    input logic [7:0] i_track_data
+    input logic [7:0] i_track_data,
+    input logic       o_row_valid,
+    input phy_cmd_t   o_row,
+    input logic       i_row_grant,
+    input logic [NUM_BANKS-1:0] i_act_block,
+    input logic [NUM_BANKS-1:0] i_bank_force,
+    input logic [$clog2(RQ_DEPTH)-1:0] i_rq_push_idx,
+    input logic [$clog2(WQ_DEPTH)-1:0] i_wq_push_idx,
+    input logic                        i_wq_issue,
+    input logic [$clog2(WQ_DEPTH)-1:0] i_wq_issue_idx,
+
+    // Scheduler state for the invariants
+    input logic [NUM_BANKS-1:0]                                      i_open,
+    input logic [NUM_BANKS-1:0][ROW_W-1:0]                           i_open_row,
+    input logic [NUM_BANKS-1:0]                                      i_conflict,
+    input logic [$clog2(RQ_DEPTH+1)-1:0]                             i_rq_count,
+    input logic [RQ_DEPTH-1:0]                                       i_rq_valid,
+    input logic [RQ_DEPTH-1:0][$clog2(NUM_BANKS)-1:0]                i_rq_bank,
+    input logic [RQ_DEPTH-1:0][ROW_W-1:0]                            i_rq_row,
+    input logic [RQ_DEPTH-1:0][15:0]                                 i_rq_age,
+    input logic [RQ_DEPTH-1:0][ROB_LINE_W-1:0]                       i_rq_tag,
+    input logic [RQ_DEPTH-1:0][NBURST_W-1:0]                         i_rq_left,
+    input logic [RQ_DEPTH-1:0]                                       i_rq_started,
+    input logic [RQ_DEPTH-1:0]                                       i_rq_over,
+    input logic [RQ_DEPTH-1:0]                                       i_rq_hit,
+    input logic [RQ_DEPTH-1:0][WQ_DEPTH-1:0]                         i_rq_dep,
+    input logic [RQ_DEPTH-1:0][RQ_DEPTH-1:0]                         i_rq_elder,
+    input logic [$clog2(WQ_DEPTH+1)-1:0]                             i_wq_count,
+    input logic [WQ_DEPTH-1:0]                                       i_wq_valid,
+    input logic [WQ_DEPTH-1:0][$clog2(NUM_BANKS)-1:0]                i_wq_bank,
+    input logic [WQ_DEPTH-1:0][ROW_W-1:0]                            i_wq_row,
+    input logic [WQ_DEPTH-1:0][15:0]                                 i_wq_age,
+    input logic [WQ_DEPTH-1:0]                                       i_wq_over,
+    input logic [WQ_DEPTH-1:0]                                       i_wq_hit,
+    input logic [WQ_DEPTH-1:0][RQ_DEPTH-1:0]                         i_wq_dep,
+    input logic [WQ_DEPTH-1:0][WQ_DEPTH-1:0]                         i_wq_elder
 );
 
   localparam int WAIT_W = $clog2(CAP_MAX + CAP_BOUND + 1) + 1;
   localparam int BANK_IDX_W = $clog2(NUM_BANKS);
-  localparam int BA_USED_W = BANK_IDX_W - BG_W;
+  localparam int BA_USED_W = (BANK_IDX_W > BG_W) ? BANK_IDX_W - BG_W : BANK_IDX_W;
   localparam int ENTRY_W = $clog2(TAG_ENTRIES);
+  localparam int GROUP_SHIFT = (BANK_IDX_W > BG_W) ? BANK_IDX_W - BG_W : BANK_IDX_W;
 
   // ==========================================================================
   // Tracked read piece
@@ -71,25 +113,25 @@ module fv_sched_sva
   // ==========================================================================
   // Tracked write burst
   // ==========================================================================
-  // The burst whose data starts with i_track_data is done when that data
-  // follows its WR grant.
+  // The burst whose data starts with i_track_data is followed by the queue
+  // entry it was written to, and is done when that entry's WR is granted.
+  // The data that follows the grant is checked apart.
   logic              wr_held_r;
-  logic              wr_granted_r;
   logic [WAIT_W-1:0] wr_wait_r;
   logic              wr_push;
   logic              wr_done;
   logic              wr_late;
+  logic              wr_sent_r;
+  logic [$clog2(WQ_DEPTH)-1:0] wr_entry_r;
 
   assign wr_push = i_wr_valid && i_wr.data[7:0] == i_track_data;
-  assign wr_done = wr_held_r && wr_granted_r && o_wr_data[7:0] == i_track_data;
+  assign wr_done = wr_held_r && i_wq_issue && i_wq_issue_idx == wr_entry_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       wr_held_r    <= 1'b0;
-      wr_granted_r <= 1'b0;
       wr_wait_r    <= '0;
     end else begin
-      wr_granted_r <= i_col_grant && o_col_valid && o_col.cmd == CMD_WR;
       if (wr_push) begin
         wr_held_r <= 1'b1;
         wr_wait_r <= '0;
@@ -121,7 +163,7 @@ module fv_sched_sva
   logic                              hold;
   logic                              hold_broken;
 
-  assign col_bank  = {o_col.bg, o_col.ba[BA_USED_W-1:0]};
+  assign col_bank  = BANK_IDX_W'({o_col.bg, o_col.ba[BA_USED_W-1:0]});
   assign col_entry = ENTRY_W'(o_col.tag);
   assign hold      = rd_held_r && 32'(rd_wait_r) >= 32'(i_cfg.age_cap) + HOLD_SLACK
                      && open_r[track_bank_r] && open_row_r[track_bank_r] != track_row_r;
@@ -138,7 +180,7 @@ module fv_sched_sva
       for (int s = 0; s < 2; s++) begin
         if (i_issue_valid[s]) begin
           logic [BANK_IDX_W-1:0] bank;
-          bank = {i_issue[s].bg, i_issue[s].ba[BA_USED_W-1:0]};
+          bank = BANK_IDX_W'({i_issue[s].bg, i_issue[s].ba[BA_USED_W-1:0]});
           unique case (i_issue[s].cmd)
             CMD_ACT: begin
               open_r[bank]     <= 1'b1;
@@ -157,7 +199,7 @@ module fv_sched_sva
         end
       end
       if (rd_push) begin
-        track_bank_r <= {i_rd.bg, i_rd.ba[BA_USED_W-1:0]};
+        track_bank_r <= BANK_IDX_W'({i_rd.bg, i_rd.ba[BA_USED_W-1:0]});
         track_row_r  <= i_rd.row;
       end
     end
@@ -177,6 +219,406 @@ module fv_sched_sva
         end
       end
     end
+  end
+
+  // ==========================================================================
+  // Invariants
+  // ==========================================================================
+  // Queue entries agree with the bank state, with each other and with the
+  // tracked piece. The proofs need them as induction hypotheses.
+  logic [RQ_DEPTH-1:0] rq_entry_ok;
+  logic [WQ_DEPTH-1:0] wq_entry_ok;
+  logic [RQ_DEPTH-1:0] rq_order_ok;
+  logic [WQ_DEPTH-1:0] wq_order_ok;
+  logic [RQ_DEPTH-1:0] rq_track;
+  logic [NUM_BANKS-1:0] conflict_ok;
+  logic                rq_count_ok;
+  logic                wq_count_ok;
+  logic                track_ok;
+  logic [31:0]         rd_age;
+
+  function automatic logic over_cap(input logic [15:0] age, input logic [15:0] cap);
+    return (cap == '0) || (age > cap);
+  endfunction
+
+  always_comb begin
+    logic [$clog2(RQ_DEPTH+1)-1:0] rq_sum;
+    logic [$clog2(WQ_DEPTH+1)-1:0] wq_sum;
+    rq_sum = '0;
+    wq_sum = '0;
+    for (int e = 0; e < RQ_DEPTH; e++) begin
+      rq_sum += $bits(rq_sum)'(i_rq_valid[e]);
+      rq_entry_ok[e] = 1'b1;
+      rq_order_ok[e] = 1'b1;
+      if (i_rq_valid[e]) begin
+        rq_entry_ok[e] = (i_rq_left[e] != '0)
+                         && (!i_rq_started[e] || (i_rq_hit[e] && i_rq_dep[e] == '0))
+                         && (i_rq_hit[e] == (i_open[i_rq_bank[e]]
+                                             && i_open_row[i_rq_bank[e]] == i_rq_row[e]))
+                         && (i_rq_over[e] == over_cap(i_rq_age[e], i_cfg.age_cap));
+        for (int w = 0; w < WQ_DEPTH; w++) begin
+          if (i_rq_dep[e][w] && !(i_wq_valid[w] && i_wq_bank[w] == i_rq_bank[e]
+                                   && i_wq_row[w] == i_rq_row[e]
+                                   && i_wq_age[w] >= i_rq_age[e])) begin
+            rq_entry_ok[e] = 1'b0;
+          end
+        end
+        for (int j = 0; j < RQ_DEPTH; j++) begin
+          // One piece in progress per bank group
+          if (j != e && i_rq_valid[j] && i_rq_started[e] && i_rq_started[j]
+              && BG_W'(i_rq_bank[e] >> GROUP_SHIFT) == BG_W'(i_rq_bank[j] >> GROUP_SHIFT)) begin
+            rq_entry_ok[e] = 1'b0;
+          end
+          if (j != e && i_rq_valid[j]
+              && ((i_rq_age[j] > i_rq_age[e] && !i_rq_elder[e][j])
+                  || (i_rq_age[j] < i_rq_age[e] && i_rq_elder[e][j])
+                  || (i_rq_age[j] == i_rq_age[e] && i_rq_age[e] != '1))) begin
+            rq_order_ok[e] = 1'b0;
+          end
+        end
+      end
+    end
+    for (int e = 0; e < WQ_DEPTH; e++) begin
+      wq_sum += $bits(wq_sum)'(i_wq_valid[e]);
+      wq_entry_ok[e] = 1'b1;
+      wq_order_ok[e] = 1'b1;
+      if (i_wq_valid[e]) begin
+        wq_entry_ok[e] = (i_wq_hit[e] == (i_open[i_wq_bank[e]]
+                                          && i_open_row[i_wq_bank[e]] == i_wq_row[e]))
+                         && (i_wq_over[e] == over_cap(i_wq_age[e], i_cfg.age_cap));
+        for (int r = 0; r < RQ_DEPTH; r++) begin
+          if (i_wq_dep[e][r] && (i_rq_dep[r][e] || !(i_rq_valid[r] && i_rq_bank[r] == i_wq_bank[e]
+                                   && i_rq_row[r] == i_wq_row[e]
+                                   && (i_rq_age[r] > i_wq_age[e] || i_rq_age[r] == '1)))) begin
+            wq_entry_ok[e] = 1'b0;
+          end
+        end
+        for (int j = 0; j < WQ_DEPTH; j++) begin
+          if (j != e && i_wq_valid[j]
+              && ((i_wq_age[j] > i_wq_age[e] && !i_wq_elder[e][j])
+                  || (i_wq_age[j] < i_wq_age[e] && i_wq_elder[e][j])
+                  || (i_wq_age[j] == i_wq_age[e] && i_wq_age[e] != '1))) begin
+            wq_order_ok[e] = 1'b0;
+          end
+        end
+      end
+    end
+    rq_count_ok = (rq_sum == i_rq_count);
+    wq_count_ok = (wq_sum == i_wq_count);
+
+    // A withheld bank is open, and its oldest request is aged and needs
+    // another row
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      logic        rd_any;
+      logic        wr_any;
+      logic        rd_miss;
+      logic        wr_miss;
+      logic [15:0] rd_first_age;
+      logic [15:0] wr_first_age;
+      rd_any       = 1'b0;
+      wr_any       = 1'b0;
+      rd_miss      = 1'b0;
+      wr_miss      = 1'b0;
+      rd_first_age = '0;
+      wr_first_age = '0;
+      for (int e = 0; e < RQ_DEPTH; e++) begin
+        if (i_rq_valid[e] && 32'(i_rq_bank[e]) == b) begin
+          rd_any = 1'b1;
+          if (i_rq_age[e] >= rd_first_age) begin
+            rd_first_age = i_rq_age[e];
+            rd_miss      = i_rq_over[e] && !i_rq_hit[e];
+          end
+        end
+      end
+      for (int e = 0; e < WQ_DEPTH; e++) begin
+        if (i_wq_valid[e] && 32'(i_wq_bank[e]) == b) begin
+          wr_any = 1'b1;
+          if (i_wq_age[e] >= wr_first_age) begin
+            wr_first_age = i_wq_age[e];
+            wr_miss      = i_wq_over[e] && !i_wq_hit[e];
+          end
+        end
+      end
+      conflict_ok[b] = !i_conflict[b]
+                       || (i_open[b]
+                           && ((wr_any && (!rd_any || wr_first_age >= rd_first_age)) ? wr_miss
+                                                                                    : rd_any && rd_miss));
+    end
+
+    // The tracked piece is queued, with the age the checker counts. Both
+    // counts stop at their top values.
+    rd_age = (32'(rd_wait_r) > 32'hffff) ? 32'hffff : 32'(rd_wait_r);
+    for (int e = 0; e < RQ_DEPTH; e++) begin
+      rq_track[e] = i_rq_valid[e]
+                    && (i_rq_tag[e] + ROB_LINE_W'(i_rq_left[e]) - ROB_LINE_W'(1) == rd_last_tag_r)
+                    && ((rd_wait_r == '1) ? (32'(i_rq_age[e]) >= rd_age)
+                                          : (32'(i_rq_age[e]) == rd_age));
+    end
+    track_ok = !rd_held_r || (|rq_track);
+  end
+
+  // ==========================================================================
+  // Oldest request
+  // ==========================================================================
+  // The oldest queued request is past the cap whenever the tracked one is.
+  // Its aged cycles are counted per phase: bank open on another row, bank
+  // closed, row open and, for a read, piece started. The phases of the oldest
+  // request never go back, so each count is bounded on its own and their sum
+  // bounds the time until the next request in acceptance order is served.
+  localparam int PHASES = 4;
+  localparam int SETTLE = 4;
+  localparam int QUIET_CYCLES = 4;
+  localparam int ACC_W = 12;
+  localparam int STEP_BOUND = SETTLE + OPEN_BOUND + SHUT_BOUND + HIT_BOUND + RUN_BOUND;
+  localparam int AHEAD_MAX = RQ_DEPTH + WQ_DEPTH - 1;
+  localparam int ID_W = $clog2(RQ_DEPTH + WQ_DEPTH) + 1;
+
+  logic [RQ_DEPTH-1:0]          rq_oldest;
+  logic [WQ_DEPTH-1:0]          wq_oldest;
+  logic [15:0]                  rq_oldest_age;
+  logic [15:0]                  wq_oldest_age;
+  logic                         old_valid;
+  logic                         old_wr;
+  logic [ID_W-1:0]              old_id;
+  logic [$clog2(NUM_BANKS)-1:0] old_bank;
+  logic [ROW_W-1:0]             old_row;
+  logic [15:0]                  old_age;
+  logic                         old_started;
+  logic                         old_aged;
+  logic [1:0]                   old_phase;
+  logic                         old_same;
+  logic                         old_valid_r;
+  logic [ID_W-1:0]              old_id_r;
+  logic [PHASES-1:0][ACC_W-1:0] acc_r;
+  logic [PHASES-1:0][ACC_W-1:0] acc_nxt;
+  logic [2:0]                   settle_r;
+  logic [2:0]                   settle_nxt;
+  logic [PHASES-1:0]            acc_ok;
+  logic                         phase_ok;
+  logic                         quiet;
+  logic [QUIET_CYCLES-1:0]      loud_r;
+  logic                         calm;
+
+  // The phase counts assume that no refresh command, block or force acts on
+  // the banks, as in the proofs. A refresh in simulation starts the counts
+  // again once its effects have passed through the pipeline.
+  always_comb begin
+    quiet = !(|i_act_block) && !(|i_bank_force);
+    for (int s = 0; s < 2; s++) begin
+      if (i_issue_valid[s]
+          && !(i_col_grant && o_col_valid && i_issue[s] == o_col)
+          && !(i_row_grant && o_row_valid && i_issue[s] == o_row)) begin
+        quiet = 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      loud_r <= '0;
+    end else begin
+      loud_r <= {loud_r[QUIET_CYCLES-2:0], !quiet};
+    end
+  end
+
+  assign calm = quiet && loud_r == '0;
+
+  always_comb begin
+    rq_oldest_age = '0;
+    wq_oldest_age = '0;
+    old_bank      = '0;
+    old_row       = '0;
+    old_started   = 1'b0;
+    old_id        = '0;
+    for (int e = 0; e < RQ_DEPTH; e++) begin
+      rq_oldest[e] = i_rq_valid[e] && !(|(i_rq_valid & i_rq_elder[e]));
+      rq_oldest_age |= rq_oldest[e] ? i_rq_age[e] : '0;
+    end
+    for (int e = 0; e < WQ_DEPTH; e++) begin
+      wq_oldest[e] = i_wq_valid[e] && !(|(i_wq_valid & i_wq_elder[e]));
+      wq_oldest_age |= wq_oldest[e] ? i_wq_age[e] : '0;
+    end
+    old_valid = (|rq_oldest) || (|wq_oldest);
+    old_wr    = (|wq_oldest) && (!(|rq_oldest) || wq_oldest_age >= rq_oldest_age);
+    old_age   = old_wr ? wq_oldest_age : rq_oldest_age;
+    for (int e = 0; e < RQ_DEPTH; e++) begin
+      if (rq_oldest[e] && !old_wr) begin
+        old_id      = ID_W'(e);
+        old_bank    = i_rq_bank[e];
+        old_row     = i_rq_row[e];
+        old_started = i_rq_started[e];
+      end
+    end
+    for (int e = 0; e < WQ_DEPTH; e++) begin
+      if (wq_oldest[e] && old_wr) begin
+        old_id   = ID_W'(RQ_DEPTH + e);
+        old_bank = i_wq_bank[e];
+        old_row  = i_wq_row[e];
+      end
+    end
+    old_aged = old_valid && over_cap(old_age, i_cfg.age_cap);
+    if (old_started) begin
+      old_phase = 2'd3;
+    end else if (!i_open[old_bank]) begin
+      old_phase = 2'd1;
+    end else if (i_open_row[old_bank] == old_row) begin
+      old_phase = 2'd2;
+    end else begin
+      old_phase = 2'd0;
+    end
+    old_same = calm && old_valid && old_valid_r && old_id == old_id_r;
+    // Commands picked before the request became the oldest past the cap can
+    // still change its bank for a few cycles, so those cycles are counted
+    // apart and the phases start after them.
+    settle_nxt = old_same ? settle_r : '0;
+    for (int p = 0; p < PHASES; p++) begin
+      acc_nxt[p] = old_same ? acc_r[p] : '0;
+      if (old_aged && 32'(settle_nxt) >= SETTLE && 32'(old_phase) == p && acc_nxt[p] != '1) begin
+        acc_nxt[p] = acc_nxt[p] + 1'b1;
+      end
+    end
+    if (old_aged && 32'(settle_nxt) < SETTLE) begin
+      settle_nxt = settle_nxt + 1'b1;
+    end
+    acc_ok[0] = 32'(acc_r[0]) <= OPEN_BOUND;
+    acc_ok[1] = 32'(acc_r[1]) <= SHUT_BOUND;
+    acc_ok[2] = 32'(acc_r[2]) <= HIT_BOUND;
+    acc_ok[3] = 32'(acc_r[3]) <= RUN_BOUND;
+    // No count of a later phase while the request is in an earlier one
+    phase_ok = 32'(settle_r) <= SETTLE;
+    for (int p = 0; p < PHASES; p++) begin
+      if (old_same && p > 32'(old_phase) && acc_r[p] != '0) begin
+        phase_ok = 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      old_valid_r <= 1'b0;
+      old_id_r    <= '0;
+      acc_r       <= '0;
+      settle_r    <= '0;
+    end else begin
+      settle_r    <= settle_nxt;
+      old_valid_r <= old_valid;
+      old_id_r    <= old_id;
+      acc_r       <= acc_nxt;
+    end
+  end
+
+  // ==========================================================================
+  // Every request behind the oldest
+  // ==========================================================================
+  // Requests accepted before a request are served one at a time as the
+  // oldest. Each change of the oldest while the request is aged is counted,
+  // so its wait past the cap is bounded by the requests that were ahead of it
+  // and the phase bounds of the request being served.
+  logic [31:0]                    acc_sum;
+  logic [RQ_DEPTH-1:0][ID_W-1:0]  rq_served_r;
+  logic [WQ_DEPTH-1:0][ID_W-1:0]  wq_served_r;
+  logic [RQ_DEPTH-1:0]            rq_calm_r;
+  logic [WQ_DEPTH-1:0]            wq_calm_r;
+  logic [RQ_DEPTH-1:0]            rq_step_ok;
+  logic [WQ_DEPTH-1:0]            wq_step_ok;
+  logic                           wr_queued;
+  logic [31:0]                    wr_age;
+  logic                           wr_track_ok;
+  logic                           wr_data_ok;
+
+  function automatic logic step_ok(input logic [15:0] age, input logic [ID_W-1:0] served,
+                                   input logic [ID_W-1:0] ahead, input logic [15:0] cap,
+                                   input logic [31:0] acc);
+    return (32'(age) <= 32'(cap) + 1 + 32'(served) * STEP_BOUND + acc)
+           && (32'(served) + 32'(ahead) <= AHEAD_MAX);
+  endfunction
+
+  always_comb begin
+    acc_sum = 32'(settle_r) + 32'(acc_r[0]) + 32'(acc_r[1]) + 32'(acc_r[2]) + 32'(acc_r[3]);
+    for (int e = 0; e < RQ_DEPTH; e++) begin
+      logic [ID_W-1:0] ahead;
+      ahead = '0;
+      for (int j = 0; j < RQ_DEPTH; j++) begin
+        ahead += ID_W'(i_rq_valid[j] && i_rq_age[j] > i_rq_age[e]);
+      end
+      for (int j = 0; j < WQ_DEPTH; j++) begin
+        ahead += ID_W'(i_wq_valid[j] && i_wq_age[j] >= i_rq_age[e]);
+      end
+      rq_step_ok[e] = !i_rq_valid[e] || !rq_calm_r[e]
+                      || step_ok(i_rq_age[e], rq_served_r[e], ahead, i_cfg.age_cap, acc_sum);
+    end
+    for (int e = 0; e < WQ_DEPTH; e++) begin
+      logic [ID_W-1:0] ahead;
+      ahead = '0;
+      for (int j = 0; j < RQ_DEPTH; j++) begin
+        ahead += ID_W'(i_rq_valid[j] && i_rq_age[j] > i_wq_age[e]);
+      end
+      for (int j = 0; j < WQ_DEPTH; j++) begin
+        ahead += ID_W'(i_wq_valid[j] && i_wq_age[j] > i_wq_age[e]);
+      end
+      wq_step_ok[e] = !i_wq_valid[e] || !wq_calm_r[e]
+                      || step_ok(i_wq_age[e], wq_served_r[e], ahead, i_cfg.age_cap, acc_sum);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rq_served_r <= '0;
+      wq_served_r <= '0;
+      rq_calm_r   <= '0;
+      wq_calm_r   <= '0;
+    end else begin
+      for (int e = 0; e < RQ_DEPTH; e++) begin
+        if (i_rd_valid && i_rq_push_idx == $bits(i_rq_push_idx)'(e)) begin
+          rq_served_r[e] <= '0;
+          rq_calm_r[e]   <= calm;
+        end else begin
+          if (i_rq_valid[e] && over_cap(i_rq_age[e], i_cfg.age_cap) && !old_same
+              && rq_served_r[e] != '1) begin
+            rq_served_r[e] <= rq_served_r[e] + 1'b1;
+          end
+          if (!calm) begin
+            rq_calm_r[e] <= 1'b0;
+          end
+        end
+      end
+      for (int e = 0; e < WQ_DEPTH; e++) begin
+        if (i_wr_valid && i_wq_push_idx == $bits(i_wq_push_idx)'(e)) begin
+          wq_served_r[e] <= '0;
+          wq_calm_r[e]   <= calm;
+        end else begin
+          if (i_wq_valid[e] && over_cap(i_wq_age[e], i_cfg.age_cap) && !old_same
+              && wq_served_r[e] != '1) begin
+            wq_served_r[e] <= wq_served_r[e] + 1'b1;
+          end
+          if (!calm) begin
+            wq_calm_r[e] <= 1'b0;
+          end
+        end
+      end
+    end
+  end
+
+  // The tracked write is followed by its queue entry
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      wr_entry_r <= '0;
+      wr_sent_r  <= 1'b0;
+    end else if (wr_push) begin
+      wr_entry_r <= i_wq_push_idx;
+      wr_sent_r  <= 1'b0;
+    end else begin
+      wr_sent_r <= wr_done;
+    end
+  end
+
+  always_comb begin
+    wr_queued   = wr_held_r && i_wq_valid[wr_entry_r];
+    wr_age      = (32'(wr_wait_r) > 32'hffff) ? 32'hffff : 32'(wr_wait_r);
+    wr_track_ok = !wr_held_r
+                  || (wr_queued && ((wr_wait_r == '1) ? (32'(i_wq_age[wr_entry_r]) >= wr_age)
+                                                       : (32'(i_wq_age[wr_entry_r]) == wr_age)));
+    wr_data_ok  = !wr_sent_r || o_wr_data[7:0] == i_track_data;
   end
 
   // ==========================================================================
@@ -206,6 +648,37 @@ module fv_sched_sva
     assert property (@(posedge i_clk) !i_rst_n || !hold_broken);
   end
 
+  ap_rq_entry :
+  assert property (@(posedge i_clk) !i_rst_n || &rq_entry_ok);
+  ap_wq_entry :
+  assert property (@(posedge i_clk) !i_rst_n || &wq_entry_ok);
+  ap_rq_order :
+  assert property (@(posedge i_clk) !i_rst_n || &rq_order_ok);
+  ap_wq_order :
+  assert property (@(posedge i_clk) !i_rst_n || &wq_order_ok);
+  ap_count :
+  assert property (@(posedge i_clk) !i_rst_n || (rq_count_ok && wq_count_ok));
+  ap_conflict :
+  assert property (@(posedge i_clk) !i_rst_n || &conflict_ok);
+  ap_track :
+  assert property (@(posedge i_clk) !i_rst_n || track_ok);
+  if (CHECKS[3]) begin : g_progress
+    ap_phase :
+    assert property (@(posedge i_clk) !i_rst_n || phase_ok);
+    ap_open_time :
+    assert property (@(posedge i_clk) !i_rst_n || acc_ok[0]);
+    ap_shut_time :
+    assert property (@(posedge i_clk) !i_rst_n || acc_ok[1]);
+    ap_hit_time :
+    assert property (@(posedge i_clk) !i_rst_n || acc_ok[2]);
+    ap_run_time :
+    assert property (@(posedge i_clk) !i_rst_n || acc_ok[3]);
+    ap_step :
+    assert property (@(posedge i_clk) !i_rst_n || (&rq_step_ok && &wq_step_ok));
+  end
+  ap_wr_track :
+  assert property (@(posedge i_clk) !i_rst_n || wr_track_ok);
+
   cp_read_old :
   cover property (@(posedge i_clk) i_rst_n && rd_done_old);
   cp_hold :
@@ -224,6 +697,34 @@ module fv_sched_sva
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     hold && o_col_valid && i_col_grant && o_col.cmd == CMD_RD && col_bank == track_bank_r
     |-> !(first_r[col_entry] && young_r[col_entry]));
+
+  // queue state agrees with the bank state and the tracked piece
+  a_rq_entry :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) &rq_entry_ok);
+  a_wq_entry :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) &wq_entry_ok);
+  a_rq_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) &rq_order_ok);
+  a_wq_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) &wq_order_ok);
+  a_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) rq_count_ok && wq_count_ok);
+  a_conflict :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) &conflict_ok);
+  a_track :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) track_ok);
+
+  // the oldest request moves through its phases in order, each in bounded time
+  a_phase :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) phase_ok);
+  a_phase_time :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) &acc_ok);
+  a_step :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) &rq_step_ok && &wq_step_ok);
+  a_wr_track :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) wr_track_ok);
+  a_wr_data :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) wr_data_ok);
 
   c_read_old :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) rd_done_old);
