@@ -60,5 +60,6 @@ bind evn_sched fv_sched_sva #(
     .i_wq_over   (u_wrq.over_r),
     .i_wq_hit    (u_wrq.hit_r),
     .i_wq_dep    (u_wrq.dep_r),
-    .i_wq_elder  (u_wrq.elder)
+    .i_wq_elder  (u_wrq.elder),
+    .i_stalled   (~|(i_rdy_act | i_rdy_pre | i_rdy_rd | i_rdy_wr))
 );

@@ -170,7 +170,8 @@ module fv_sched
       .i_wq_over   (u_sched.u_wrq.over_r),
       .i_wq_hit    (u_sched.u_wrq.hit_r),
       .i_wq_dep    (u_sched.u_wrq.dep_r),
-      .i_wq_elder  (u_sched.u_wrq.elder)
+      .i_wq_elder  (u_sched.u_wrq.elder),
+      .i_stalled   (~|(rdy_act | rdy_pre | rdy_rd | rdy_wr))
   );
 
   // ==========================================================================

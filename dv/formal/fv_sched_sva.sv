@@ -67,7 +67,8 @@ module fv_sched_sva
     input logic [WQ_DEPTH-1:0]                                       i_wq_over,
     input logic [WQ_DEPTH-1:0]                                       i_wq_hit,
     input logic [WQ_DEPTH-1:0][RQ_DEPTH-1:0]                         i_wq_dep,
-    input logic [WQ_DEPTH-1:0][WQ_DEPTH-1:0]                         i_wq_elder
+    input logic [WQ_DEPTH-1:0][WQ_DEPTH-1:0]                         i_wq_elder,
+    input logic                                                      i_stalled
 );
 
   localparam int WAIT_W = $clog2(CAP_MAX + CAP_BOUND + 1) + 1;
@@ -368,6 +369,7 @@ module fv_sched_sva
   localparam int PHASES = 4;
   localparam int SETTLE = 4;
   localparam int QUIET_CYCLES = 4;
+  localparam int SLEEP_CYCLES = 64;
   localparam int ACC_W = 12;
   localparam int STEP_BOUND = SETTLE + OPEN_BOUND + SHUT_BOUND + HIT_BOUND + RUN_BOUND;
   localparam int AHEAD_MAX = RQ_DEPTH + WQ_DEPTH - 1;
@@ -397,13 +399,16 @@ module fv_sched_sva
   logic                         phase_ok;
   logic                         quiet;
   logic [QUIET_CYCLES-1:0]      loud_r;
+  logic [7:0]                   stalled_r;
   logic                         calm;
 
   // The phase counts assume that no refresh command, block or force acts on
   // the banks, as in the proofs. A refresh in simulation starts the counts
-  // again once its effects have passed through the pipeline.
+  // again once its effects have passed through the pipeline. Every ready
+  // bit low for SLEEP_CYCLES marks self-refresh or power-down, which the
+  // proofs leave out as well.
   always_comb begin
-    quiet = !(|i_act_block) && !(|i_bank_force);
+    quiet = !(|i_act_block) && !(|i_bank_force) && (32'(stalled_r) < SLEEP_CYCLES);
     for (int s = 0; s < 2; s++) begin
       if (i_issue_valid[s]
           && !(i_col_grant && o_col_valid && i_issue[s] == o_col)
@@ -415,9 +420,15 @@ module fv_sched_sva
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      loud_r <= '0;
+      loud_r    <= '0;
+      stalled_r <= '0;
     end else begin
       loud_r <= {loud_r[QUIET_CYCLES-2:0], !quiet};
+      if (!i_stalled) begin
+        stalled_r <= '0;
+      end else if (stalled_r != '1) begin
+        stalled_r <= stalled_r + 1'b1;
+      end
     end
   end
 
