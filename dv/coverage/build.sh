@@ -28,31 +28,30 @@ for source in "$@"; do
   objects+=("$object")
 done
 
+# Build speed
+# Verilator's own optimization took over ten minutes on the top-level
+# testbench, and inlining every testbench task at each call gave over 80 MB
+# of C++. Both are turned off, and the C++ is compiled without optimization,
+# which makes the runs slower but the builds several times faster. A task
+# that is not inlined and reads module variables is reported as IMPURE.
+# Those variables are testbench state used only by procedural code, so the
+# warning is waived.
+speed=(-O0 -fno-inline-funcs -Wno-IMPURE --output-groups 8)
+
 # shellcheck disable=SC2086
 verilator dv/coverage/coverage.vlt --main --exe --timing --assert \
   --coverage-line --coverage-user --x-assign unique --x-initial unique \
-  -Wno-fatal -Wno-lint -Wno-style -Wno-MULTIDRIVEN \
+  -Wno-fatal -Wno-lint -Wno-style -Wno-MULTIDRIVEN "${speed[@]}" \
   -f "$filelist" --top-module "$top" $params "${objects[@]}" -LDFLAGS -lm \
   -Mdir "$dir/obj" -o "$dir/sim" >> "$log" 2>&1
 
-# The test sequence of a top-level testbench becomes one function of several
-# megabytes, which the C++ compiler takes far too long over when optimizing.
-# Such files are compiled without optimization ahead of the rest, with the
-# plain header in place of the precompiled one, whose flags would not match.
-cd "$dir/obj"
-make -s -f "V$top.mk" "V${top}__pch.h.fast.gch" "V${top}__pch.h.slow.gch" >> "$log" 2>&1
-compile=$(make -s -f "V$top.mk" --eval 'cov-flags: ; @echo $(CXX) $(CXXFLAGS) $(CPPFLAGS)' cov-flags)
-find . -name '*.cpp' ! -name '*__Slow*' -size +4M | while read -r source; do
-  # shellcheck disable=SC2086
-  $compile -O0 -include "V${top}__pch.h" -c "$source" -o "${source%.cpp}.o" >> "$log" 2>&1
-done
-make -f "V$top.mk" -j "$jobs" >> "$log" 2>&1
+make -C "$dir/obj" -f "V$top.mk" -j "$jobs" \
+  OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0 >> "$log" 2>&1
 
 # A source edited while the build ran must make the next make build again.
 touch -d "@$start" "$dir/sim"
 
 # Sources of this build, for make
-cd - > /dev/null
 {
   printf '%s:' "$target"
   sed -e 's/^.*: //' "$dir/obj/V${top}__ver.d" | tr ' ' '\n' | grep -v '^/' | grep . | sort -u | tr '\n' ' '

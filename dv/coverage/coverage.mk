@@ -19,7 +19,7 @@ cov_space    := $(cov_empty) $(cov_empty)
 COV_TESTS    := $(foreach test,$(TESTS),$(if $($(test)_FILES),$(test)))
 cov_args      = $(subst -G ,-G,$($(1)_ARGS))
 cov_params    = $(sort $(filter -G%,$(call cov_args,$(1))))
-cov_plusargs  = $(filter-out -G%,$(call cov_args,$(1)))
+cov_plusargs  = $(subst $(BUILD)/test/,$(COV_DIR)/run/,$(filter-out -G%,$(call cov_args,$(1))))
 cov_key       = $(notdir $(basename $($(1)_FILES))).$($(1)_TOP)$(subst =,_,$(subst -G,.,$(subst $(cov_space),,$(call cov_params,$(1)))))
 COV_KEYS     := $(sort $(foreach test,$(COV_TESTS),$(call cov_key,$(test))))
 cov_first     = $(firstword $(foreach test,$(COV_TESTS),$(if $(filter $(1),$(call cov_key,$(test))),$(test))))
@@ -35,8 +35,12 @@ $(COV_DIR)/build/$(1)/sim: dv/coverage/coverage.vlt dv/coverage/build.sh
 	echo "coverage build $(1): $$$$(( $$$$(date +%s) - start )) s"
 endef
 
+# A test that reads the logs of other tests, such as a refresh-cost ratio,
+# reads their coverage runs' logs and waits for those runs.
+cov_log_deps  = $(patsubst %.log,%.dat,$(filter $(COV_DIR)/run/%.log,$(subst =, ,$(call cov_plusargs,$(1)))))
+
 define cov_run_rule
-$(COV_DIR)/run/$(1).dat: $(COV_DIR)/build/$(call cov_key,$(1))/sim
+$(COV_DIR)/run/$(1).dat: $(COV_DIR)/build/$(call cov_key,$(1))/sim $(call cov_log_deps,$(1))
 	@mkdir -p $(COV_DIR)/run
 	@rm -f $$@ $$@.part
 	@start=$$$$(date +%s); \
