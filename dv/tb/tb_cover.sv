@@ -306,35 +306,31 @@
   // ==========================================================================
   // Reset under traffic
   // ==========================================================================
-  bit          cover_rst_prev;
-  bit          cover_reset_all_channels;
-  bit          cover_reset_window_open;
-  bit          cover_first_cycle_access;
+  // Both points are sampled at the first rising edge in reset, which sees
+  // the values of the falling edge that asserted it. The window count is
+  // cleared only from the first edge in reset on, so the order of this block
+  // and the one that drives reset at that falling edge does not matter.
   int unsigned cover_window_open;
 
   always @(negedge clk) begin
-    cover_reset_all_channels = 1'b0;
-    cover_reset_window_open  = 1'b0;
-    cover_first_cycle_access = 1'b0;
-    if (!rst_n && cover_rst_prev) begin
-      cover_reset_all_channels = (NUM_CHANNELS == 4) && (&cover_rows_in_flight);
-      cover_reset_window_open  = cover_window_open > 0;
-    end
-    if (rst_n && !cover_rst_prev) begin
-      cover_first_cycle_access = axil_awvalid || axil_arvalid || s_awvalid || s_arvalid;
-    end
-    if (!rst_n) begin
+    if (reset_edges > 0) begin
       cover_window_open = 0;
     end else begin
       if (s_awvalid && s_awready) cover_window_open++;
       if (s_bvalid && s_bready && cover_window_open > 0) cover_window_open--;
     end
-    cover_rst_prev = rst_n;
   end
 
-  c_reset_rows_all_channels : cover property (@(posedge clk) cover_reset_all_channels);
-  c_reset_window_write_open : cover property (@(posedge clk) cover_reset_window_open);
-  c_access_first_cycle      : cover property (@(posedge clk) cover_first_cycle_access);
+  c_reset_rows_all_channels : cover property (@(posedge clk)
+    $fell(rst_n) && NUM_CHANNELS == 4 && (&cover_rows_in_flight));
+  c_reset_window_write_open : cover property (@(posedge clk)
+    $fell(rst_n) && cover_window_open > 0);
+
+  // Reset moves on the falling edge, so the first rising edge with reset high
+  // is the first cycle after it. A request accepted at that edge counts.
+  c_access_first_cycle : cover property (@(posedge clk)
+    $rose(rst_n) && ((axil_awvalid && axil_awready) || (axil_arvalid && axil_arready) ||
+                     (s_awvalid && s_awready) || (s_arvalid && s_arready)));
 
   // ==========================================================================
   // Refresh, drain and scheduling points, any channel
