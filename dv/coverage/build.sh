@@ -30,13 +30,12 @@ done
 
 # Build speed
 # Verilator's own optimization took over ten minutes on the top-level
-# testbench, and inlining every testbench task at each call gave over 80 MB
-# of C++. Both are turned off, and the C++ is compiled without optimization,
-# which makes the runs slower but the builds several times faster. A task
-# that is not inlined and reads module variables is reported as IMPURE.
-# Those variables are testbench state used only by procedural code, so the
-# warning is waived.
-speed=(-O0 -fno-inline-funcs -Wno-IMPURE --output-groups 8)
+# testbench, so it is turned off, and the C++ is compiled without
+# optimization, which makes the runs slower but the builds several times
+# faster. Testbench tasks stay inlined, because with -fno-inline-funcs the
+# device model's self-test and the top-level reset test failed where they
+# pass inlined.
+speed=(-O0 --output-groups 8)
 
 # shellcheck disable=SC2086
 verilator dv/coverage/coverage.vlt --main --exe --timing --assert \
@@ -58,3 +57,7 @@ touch -d "@$start" "$dir/sim"
   find rtl dv -name '*.f' | sort | tr '\n' ' '
   printf '%s\n' "$*"
 } > "$dir/sources.mk"
+
+# Only the executable is kept, because a top-level build leaves some
+# hundreds of megabytes of generated C++ and objects.
+rm -rf "$dir/obj"
