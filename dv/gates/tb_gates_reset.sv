@@ -77,12 +77,11 @@ module tb_gates_reset
   // zero, so nothing but the reset moves the engine.
   // A synthesized netlist has its parameters fixed by its build.
 `ifdef EVN_GATES
-  evn_top u_dut (
+`define EVN_GATES_DUT_PARAMS
 `else
-  evn_top #(
-    .NUM_CHANNELS (NUM_CHANNELS)
-  ) u_dut (
+`define EVN_GATES_DUT_PARAMS .NUM_CHANNELS(NUM_CHANNELS)
 `endif
+  evn_top #(`EVN_GATES_DUT_PARAMS) u_dut (
     .i_clk            (clk),
     .i_rst_n          (rst_n),
     .i_s_axil_awvalid (1'b0),

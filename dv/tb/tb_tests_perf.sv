@@ -48,33 +48,6 @@
   bit             perf_update_row[int unsigned];
   bit             perf_posting;
 
-  for (genvar c = 0; c < NUM_CHANNELS; c++) begin : g_perf
-    always @(negedge clk) begin
-      phy_settled[c]        = phy_bursts[c];
-      phy_settled_writes[c] = phy_writes[c];
-      device_busy[c]        = g_chan[c].u_ddr.busy_count;
-      if (!rst_n) begin
-        phy_bursts[c] = 0;
-        phy_writes[c] = 0;
-      end else begin
-        for (int slot = 0; slot < 2; slot++) begin
-          if (phy_cmd_valid[c][slot] && phy_cmd[c][slot].cmd inside {CMD_RD, CMD_WR}) begin
-            phy_bursts[c]++;
-            if (phy_cmd[c][slot].cmd == CMD_WR) phy_writes[c]++;
-          end
-        end
-      end
-    end
-
-    always @(posedge clk) begin
-      while (backdoor_q[c].size() > 0) begin
-        backdoor_line_t line;
-        line = backdoor_q[c].pop_front();
-        g_chan[c].u_ddr.poke(line.bg, line.ba, line.row, line.col, line.data);
-      end
-    end
-  end
-
   // Window write stalls, for the update share
   longint unsigned window_stall_cycles;
 

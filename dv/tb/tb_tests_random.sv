@@ -12,22 +12,6 @@
   int unsigned ddr_early_commands[NUM_CHANNELS];
   logic [NUM_CHANNELS-1:0][ROB_LINE_W-1:0] offered_tag;
 
-  for (genvar c = 0; c < NUM_CHANNELS; c++) begin : g_random_ddr
-    always @(phy_latency_event) begin
-      g_chan[c].u_ddr.extra_latency_min = phy_latency_min;
-      g_chan[c].u_ddr.extra_latency_max = phy_latency_max;
-    end
-
-    always @(posedge clk) begin
-      ddr_returns_owed[c]   = g_chan[c].u_ddr.read_queue.size();
-      ddr_early_commands[c] = g_chan[c].u_ddr.command_count[CMD_ACT] +
-                              g_chan[c].u_ddr.command_count[CMD_RD] +
-                              g_chan[c].u_ddr.command_count[CMD_WR] +
-                              g_chan[c].u_ddr.command_count[CMD_REFAB] +
-                              g_chan[c].u_ddr.command_count[CMD_REFPB];
-    end
-  end
-
   task automatic set_phy_latency(int unsigned low, int unsigned high);
     phy_latency_min = low;
     phy_latency_max = high;

@@ -138,17 +138,17 @@ module tb_top
   // A synthesized netlist has its parameters fixed by its build, so the gate
   // run passes the build's values to this testbench instead.
 `ifdef EVN_GATES
-  evn_top u_dut (
+`define EVN_TB_DUT_PARAMS
 `else
-  evn_top #(
-    .NUM_CHANNELS (NUM_CHANNELS),
-    .NUM_BANKS    (NUM_BANKS),
-    .RQ_DEPTH     (RQ_DEPTH),
-    .WQ_DEPTH     (WQ_DEPTH),
-    .ROB_KBYTES   (ROB_KBYTES),
-    .DIM_LIMIT    (DIM_LIMIT)
-  ) u_dut (
+`define EVN_TB_DUT_PARAMS \
+    .NUM_CHANNELS(NUM_CHANNELS), \
+    .NUM_BANKS(NUM_BANKS), \
+    .RQ_DEPTH(RQ_DEPTH), \
+    .WQ_DEPTH(WQ_DEPTH), \
+    .ROB_KBYTES(ROB_KBYTES), \
+    .DIM_LIMIT(DIM_LIMIT)
 `endif
+  evn_top #(`EVN_TB_DUT_PARAMS) u_dut (
     .i_clk            (clk),
     .i_rst_n          (rst_n),
     .i_s_axil_awvalid (axil_awvalid),
@@ -488,6 +488,54 @@ module tb_top
   `include "tb_tests_perf.sv"
   `include "tb_tests_gaps.sv"
   `include "tb_cover.sv"
+
+  // ==========================================================================
+  // Per-channel probes of the random and performance tests
+  // ==========================================================================
+  // Generate loops are kept in the module, so every included file parses
+  // on its own for the formatter.
+  for (genvar c = 0; c < NUM_CHANNELS; c++) begin : g_random_ddr
+    always @(phy_latency_event) begin
+      g_chan[c].u_ddr.extra_latency_min = phy_latency_min;
+      g_chan[c].u_ddr.extra_latency_max = phy_latency_max;
+    end
+
+    always @(posedge clk) begin
+      ddr_returns_owed[c]   = g_chan[c].u_ddr.read_queue.size();
+      ddr_early_commands[c] = g_chan[c].u_ddr.command_count[CMD_ACT] +
+                              g_chan[c].u_ddr.command_count[CMD_RD] +
+                              g_chan[c].u_ddr.command_count[CMD_WR] +
+                              g_chan[c].u_ddr.command_count[CMD_REFAB] +
+                              g_chan[c].u_ddr.command_count[CMD_REFPB];
+    end
+  end
+
+  for (genvar c = 0; c < NUM_CHANNELS; c++) begin : g_perf
+    always @(negedge clk) begin
+      phy_settled[c]        = phy_bursts[c];
+      phy_settled_writes[c] = phy_writes[c];
+      device_busy[c]        = g_chan[c].u_ddr.busy_count;
+      if (!rst_n) begin
+        phy_bursts[c] = 0;
+        phy_writes[c] = 0;
+      end else begin
+        for (int slot = 0; slot < 2; slot++) begin
+          if (phy_cmd_valid[c][slot] && phy_cmd[c][slot].cmd inside {CMD_RD, CMD_WR}) begin
+            phy_bursts[c]++;
+            if (phy_cmd[c][slot].cmd == CMD_WR) phy_writes[c]++;
+          end
+        end
+      end
+    end
+
+    always @(posedge clk) begin
+      while (backdoor_q[c].size() > 0) begin
+        backdoor_line_t line;
+        line = backdoor_q[c].pop_front();
+        g_chan[c].u_ddr.poke(line.bg, line.ba, line.row, line.col, line.data);
+      end
+    end
+  end
 
   // ==========================================================================
   // Cycle count and watchdog
