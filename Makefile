@@ -52,7 +52,22 @@ test: $(addprefix $(BUILD)/test/,$(addsuffix .status,$(TESTS)))
 # ============================================================================
 # Lint
 # ============================================================================
-lint: $(addprefix lint-,$(BUILDS))
+FORMAT_FILES := $(sort $(wildcard rtl/*/*.sv dv/*/*.sv dv/unit/*/*.sv))
+
+lint: $(addprefix lint-,$(BUILDS)) lint-format
+
+# Every source must come out of the formatter unchanged. A file the formatter
+# cannot parse prints to standard error, which fails the check too.
+lint-format: FORCE
+	@mkdir -p $(BUILD)/lint
+	@bad=0; \
+	for file in $(FORMAT_FILES); do \
+	  if ! verible-verilog-format --verify $$file > /dev/null 2> $(BUILD)/lint/format.err \
+	     || [ -s $(BUILD)/lint/format.err ]; then \
+	    echo "not formatted: $$file"; head -3 $(BUILD)/lint/format.err; bad=1; \
+	  fi; \
+	done; \
+	[ $$bad -eq 0 ] && echo "format: $(words $(FORMAT_FILES)) files unchanged by the formatter"
 
 lint-%: FORCE
 	@mkdir -p $(BUILD)/lint
