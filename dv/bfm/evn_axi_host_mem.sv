@@ -5,102 +5,102 @@
 module evn_axi_host_mem
   import evn_bfm_pkg::*;
 #(
-  parameter int ID_W   = 4,
-  parameter int ADDR_W = 64
+    parameter int ID_W   = 4,
+    parameter int ADDR_W = 64
 ) (
-  input  logic              i_clk,
-  input  logic              i_rst_n,
+    input logic i_clk,
+    input logic i_rst_n,
 
-  // ==========================================================================
-  // Write address, data and response
-  // ==========================================================================
-  input  logic              i_awvalid,
-  output logic              o_awready,
-  input  logic [ID_W-1:0]   i_awid,
-  input  logic [ADDR_W-1:0] i_awaddr,
-  input  logic [7:0]        i_awlen,
-  input  logic [2:0]        i_awsize,
-  input  logic [1:0]        i_awburst,
-  input  logic              i_wvalid,
-  output logic              o_wready,
-  input  logic [255:0]      i_wdata,
-  input  logic [31:0]       i_wstrb,
-  input  logic              i_wlast,
-  output logic              o_bvalid,
-  input  logic              i_bready,
-  output logic [ID_W-1:0]   o_bid,
-  output logic [1:0]        o_bresp,
+    // ==========================================================================
+    // Write address, data and response
+    // ==========================================================================
+    input  logic              i_awvalid,
+    output logic              o_awready,
+    input  logic [  ID_W-1:0] i_awid,
+    input  logic [ADDR_W-1:0] i_awaddr,
+    input  logic [       7:0] i_awlen,
+    input  logic [       2:0] i_awsize,
+    input  logic [       1:0] i_awburst,
+    input  logic              i_wvalid,
+    output logic              o_wready,
+    input  logic [     255:0] i_wdata,
+    input  logic [      31:0] i_wstrb,
+    input  logic              i_wlast,
+    output logic              o_bvalid,
+    input  logic              i_bready,
+    output logic [  ID_W-1:0] o_bid,
+    output logic [       1:0] o_bresp,
 
-  // ==========================================================================
-  // Read address and data
-  // ==========================================================================
-  input  logic              i_arvalid,
-  output logic              o_arready,
-  input  logic [ID_W-1:0]   i_arid,
-  input  logic [ADDR_W-1:0] i_araddr,
-  input  logic [7:0]        i_arlen,
-  input  logic [2:0]        i_arsize,
-  input  logic [1:0]        i_arburst,
-  output logic              o_rvalid,
-  input  logic              i_rready,
-  output logic [ID_W-1:0]   o_rid,
-  output logic [255:0]      o_rdata,
-  output logic [1:0]        o_rresp,
-  output logic              o_rlast
+    // ==========================================================================
+    // Read address and data
+    // ==========================================================================
+    input  logic              i_arvalid,
+    output logic              o_arready,
+    input  logic [  ID_W-1:0] i_arid,
+    input  logic [ADDR_W-1:0] i_araddr,
+    input  logic [       7:0] i_arlen,
+    input  logic [       2:0] i_arsize,
+    input  logic [       1:0] i_arburst,
+    output logic              o_rvalid,
+    input  logic              i_rready,
+    output logic [  ID_W-1:0] o_rid,
+    output logic [     255:0] o_rdata,
+    output logic [       1:0] o_rresp,
+    output logic              o_rlast
 );
 
-  localparam logic [1:0] RESP_OKAY   = 2'b00;
+  localparam logic [1:0] RESP_OKAY = 2'b00;
   localparam logic [1:0] RESP_SLVERR = 2'b10;
 
   // ==========================================================================
   // Contents, error map and write log
   // ==========================================================================
-  byte unsigned    mem[longint unsigned];
-  bit              read_error[longint unsigned];
-  bit              write_error[longint unsigned];
-  host_write_beat  write_log[$];
+  byte unsigned            mem                   [longint unsigned];
+  bit                      read_error            [longint unsigned];
+  bit                      write_error           [longint unsigned];
+  host_write_beat          write_log             [$];
 
   // ==========================================================================
   // Knobs
   // ==========================================================================
-  int unsigned     ar_ready_pct      = 100;
-  int unsigned     aw_ready_pct      = 100;
-  int unsigned     w_ready_pct       = 100;
-  int unsigned     r_valid_pct       = 100;
-  int unsigned     b_valid_pct       = 100;
-  int unsigned     read_latency_min  = 4;
-  int unsigned     read_latency_max  = 4;
-  int unsigned     write_latency_min = 2;
-  int unsigned     write_latency_max = 2;
-  bit              out_of_order      = 1'b0;
-  bit              interleave        = 1'b0;
+  int unsigned             ar_ready_pct = 100;
+  int unsigned             aw_ready_pct = 100;
+  int unsigned             w_ready_pct = 100;
+  int unsigned             r_valid_pct = 100;
+  int unsigned             b_valid_pct = 100;
+  int unsigned             read_latency_min = 4;
+  int unsigned             read_latency_max = 4;
+  int unsigned             write_latency_min = 2;
+  int unsigned             write_latency_max = 2;
+  bit                      out_of_order = 1'b0;
+  bit                      interleave = 1'b0;
 
   // ==========================================================================
   // Statistics
   // ==========================================================================
-  longint unsigned cycle;
-  longint unsigned read_bursts;
-  longint unsigned read_beats;
-  longint unsigned write_bursts;
-  longint unsigned write_beats;
-  int unsigned     reads_outstanding;
-  int unsigned     writes_outstanding;
+  longint unsigned         cycle;
+  longint unsigned         read_bursts;
+  longint unsigned         read_beats;
+  longint unsigned         write_bursts;
+  longint unsigned         write_beats;
+  int unsigned             reads_outstanding;
+  int unsigned             writes_outstanding;
 
   // ==========================================================================
   // Channel state
   // ==========================================================================
-  host_burst       read_q[$];
-  host_burst       read_cur;
-  host_burst       aw_q[$];
-  logic [255:0]    w_data_q[$];
-  logic [31:0]     w_strb_q[$];
-  logic            w_last_q[$];
-  host_burst       resp_q[$];
-  host_burst       resp_cur;
+  host_burst               read_q                [$];
+  host_burst               read_cur;
+  host_burst               aw_q                  [$];
+  logic            [255:0] w_data_q              [$];
+  logic            [ 31:0] w_strb_q              [$];
+  logic                    w_last_q              [$];
+  host_burst               resp_q                [$];
+  host_burst               resp_cur;
 
-  logic            awready_r;
-  logic            wready_r;
-  logic            arready_r;
+  logic                    awready_r;
+  logic                    wready_r;
+  logic                    arready_r;
 
   // Readies are held high through reset and gated by it, so the first cycle
   // after reset can accept.
@@ -124,11 +124,11 @@ module evn_axi_host_mem
   endfunction
 
   function automatic void set_read_error(longint unsigned addr);
-    read_error[addr & ~64'h1f] = 1'b1;
+    read_error[addr&~64'h1f] = 1'b1;
   endfunction
 
   function automatic void set_write_error(longint unsigned addr);
-    write_error[addr & ~64'h1f] = 1'b1;
+    write_error[addr&~64'h1f] = 1'b1;
   endfunction
 
   function automatic void clear_contents();
@@ -173,7 +173,8 @@ module evn_axi_host_mem
     if (size != 3'd5) fail($sformatf("host %s: size %0d, expected 5", kind, size));
     if (burst != 2'b01) fail($sformatf("host %s: burst type %0d, expected INCR", kind, burst));
     if ((first >> 12) != (last >> 12)) begin
-      fail($sformatf("host %s: burst at 0x%0h, %0d beats, crosses a 4 KB boundary", kind, addr, len + 1));
+      fail($sformatf(
+           "host %s: burst at 0x%0h, %0d beats, crosses a 4 KB boundary", kind, addr, len + 1));
     end
   endfunction
 
@@ -181,8 +182,8 @@ module evn_axi_host_mem
   // Oldest burst of each ID that is ready, picked at random
   // ==========================================================================
   function automatic int pick(ref host_burst q[$], input bit any_id);
-    int          choices[$];
-    bit [15:0]   seen;
+    int        choices[$];
+    bit [15:0] seen;
     seen = '0;
     for (int i = 0; i < q.size(); i++) begin
       if (!seen[q[i].id]) begin
@@ -192,7 +193,7 @@ module evn_axi_host_mem
       if (!any_id) break;
     end
     if (choices.size() == 0) return -1;
-    return choices[$urandom_range(choices.size() - 1)];
+    return choices[$urandom_range(choices.size()-1)];
   endfunction
 
   function automatic void remove(ref host_burst q[$], input host_burst item);
@@ -215,10 +216,14 @@ module evn_axi_host_mem
       b     = aw_q[0];
       beats = b.len + 1;
       for (int i = 0; i < w_last_q.size() && i < beats - 1; i++) begin
-        if (w_last_q[i]) fail($sformatf("host write id %0h at 0x%0h: WLAST on beat %0d of %0d", b.id, b.addr, i, beats));
+        if (w_last_q[i])
+          fail($sformatf(
+               "host write id %0h at 0x%0h: WLAST on beat %0d of %0d", b.id, b.addr, i, beats));
       end
       if (w_data_q.size() < beats) break;
-      if (!w_last_q[beats-1]) fail($sformatf("host write id %0h at 0x%0h: no WLAST on beat %0d", b.id, b.addr, beats - 1));
+      if (!w_last_q[beats-1])
+        fail($sformatf("host write id %0h at 0x%0h: no WLAST on beat %0d", b.id, b.addr, beats - 1
+             ));
       error = 1'b0;
       for (int i = 0; i < beats; i++) begin
         if (write_error.exists((b.addr & ~64'h1f) + 32 * i)) error = 1'b1;
@@ -235,7 +240,7 @@ module evn_axi_host_mem
         // An error burst still stores its other beats.
         if (!write_error.exists(entry.addr)) begin
           for (int k = 0; k < 32; k++) begin
-            if (entry.strb[k]) mem[entry.addr + k] = entry.data[8*k+:8];
+            if (entry.strb[k]) mem[entry.addr+k] = entry.data[8*k+:8];
           end
         end
         write_log.push_back(entry);
@@ -360,7 +365,7 @@ module evn_axi_host_mem
         int idx;
         idx = pick(resp_q, out_of_order);
         if (idx >= 0 && chance(b_valid_pct)) begin
-          resp_cur  = resp_q[idx];
+          resp_cur = resp_q[idx];
           o_bvalid <= 1'b1;
           o_bid    <= resp_cur.id;
           o_bresp  <= resp_cur.resp;
@@ -385,24 +390,36 @@ module evn_axi_host_mem
   // ==========================================================================
   // Assertions on the engine side
   // ==========================================================================
-  a_ar_hold : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_arvalid && !o_arready |=> i_arvalid && $stable({i_arid, i_araddr, i_arlen, i_arsize, i_arburst}))
-    else fail("host AR changed or dropped before ARREADY");
+  a_ar_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_arvalid && !o_arready |=> i_arvalid && $stable(
+      {i_arid, i_araddr, i_arlen, i_arsize, i_arburst}
+  ))
+  else fail("host AR changed or dropped before ARREADY");
 
-  a_aw_hold : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_awvalid && !o_awready |=> i_awvalid && $stable({i_awid, i_awaddr, i_awlen, i_awsize, i_awburst}))
-    else fail("host AW changed or dropped before AWREADY");
+  a_aw_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_awvalid && !o_awready |=> i_awvalid && $stable(
+      {i_awid, i_awaddr, i_awlen, i_awsize, i_awburst}
+  ))
+  else fail("host AW changed or dropped before AWREADY");
 
-  a_w_hold : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_wvalid && !o_wready |=> i_wvalid && $stable({i_wdata, i_wstrb, i_wlast}))
-    else fail("host W changed or dropped before WREADY");
+  a_w_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_wvalid && !o_wready |=> i_wvalid && $stable(
+      {i_wdata, i_wstrb, i_wlast}
+  ))
+  else fail("host W changed or dropped before WREADY");
 
-  a_known : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    !$isunknown({i_arvalid, i_awvalid, i_wvalid, i_rready, i_bready}))
-    else fail("host master handshake signal unknown");
+  a_known :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(
+      {i_arvalid, i_awvalid, i_wvalid, i_rready, i_bready}
+  ))
+  else fail("host master handshake signal unknown");
 
-  a_reset_quiet : assert property (@(posedge i_clk)
+  a_reset_quiet :
+  assert property (@(posedge i_clk)
     reset_edges > 0 && !i_rst_n |-> !i_arvalid && !i_awvalid && !i_wvalid && !i_rready && !i_bready)
-    else fail("host master valid or ready high during reset");
+  else fail("host master valid or ready high during reset");
 
 endmodule

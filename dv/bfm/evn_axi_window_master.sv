@@ -5,60 +5,60 @@
 module evn_axi_window_master
   import evn_bfm_pkg::*;
 #(
-  parameter int ID_W   = 4,
-  parameter int ADDR_W = 34
+    parameter int ID_W   = 4,
+    parameter int ADDR_W = 34
 ) (
-  input  logic              i_clk,
-  input  logic              i_rst_n,
+    input logic i_clk,
+    input logic i_rst_n,
 
-  // ==========================================================================
-  // Write address, data and response
-  // ==========================================================================
-  output logic              o_awvalid,
-  input  logic              i_awready,
-  output logic [ID_W-1:0]   o_awid,
-  output logic [ADDR_W-1:0] o_awaddr,
-  output logic [7:0]        o_awlen,
-  output logic [2:0]        o_awsize,
-  output logic [1:0]        o_awburst,
-  output logic              o_wvalid,
-  input  logic              i_wready,
-  output logic [255:0]      o_wdata,
-  output logic [31:0]       o_wstrb,
-  output logic              o_wlast,
-  input  logic              i_bvalid,
-  output logic              o_bready,
-  input  logic [ID_W-1:0]   i_bid,
-  input  logic [1:0]        i_bresp,
+    // ==========================================================================
+    // Write address, data and response
+    // ==========================================================================
+    output logic              o_awvalid,
+    input  logic              i_awready,
+    output logic [  ID_W-1:0] o_awid,
+    output logic [ADDR_W-1:0] o_awaddr,
+    output logic [       7:0] o_awlen,
+    output logic [       2:0] o_awsize,
+    output logic [       1:0] o_awburst,
+    output logic              o_wvalid,
+    input  logic              i_wready,
+    output logic [     255:0] o_wdata,
+    output logic [      31:0] o_wstrb,
+    output logic              o_wlast,
+    input  logic              i_bvalid,
+    output logic              o_bready,
+    input  logic [  ID_W-1:0] i_bid,
+    input  logic [       1:0] i_bresp,
 
-  // ==========================================================================
-  // Read address and data
-  // ==========================================================================
-  output logic              o_arvalid,
-  input  logic              i_arready,
-  output logic [ID_W-1:0]   o_arid,
-  output logic [ADDR_W-1:0] o_araddr,
-  output logic [7:0]        o_arlen,
-  output logic [2:0]        o_arsize,
-  output logic [1:0]        o_arburst,
-  input  logic              i_rvalid,
-  output logic              o_rready,
-  input  logic [ID_W-1:0]   i_rid,
-  input  logic [255:0]      i_rdata,
-  input  logic [1:0]        i_rresp,
-  input  logic              i_rlast
+    // ==========================================================================
+    // Read address and data
+    // ==========================================================================
+    output logic              o_arvalid,
+    input  logic              i_arready,
+    output logic [  ID_W-1:0] o_arid,
+    output logic [ADDR_W-1:0] o_araddr,
+    output logic [       7:0] o_arlen,
+    output logic [       2:0] o_arsize,
+    output logic [       1:0] o_arburst,
+    input  logic              i_rvalid,
+    output logic              o_rready,
+    input  logic [  ID_W-1:0] i_rid,
+    input  logic [     255:0] i_rdata,
+    input  logic [       1:0] i_rresp,
+    input  logic              i_rlast
 );
 
   // ==========================================================================
   // Knobs and state
   // ==========================================================================
-  int unsigned     gap_pct   = 0;
+  int unsigned     gap_pct = 0;
   int unsigned     ready_pct = 100;
 
-  window_burst     aw_q[$];
-  window_burst     w_q[$];
-  window_burst     resp_q[$];
-  window_burst     completed[$];
+  window_burst     aw_q               [$];
+  window_burst     w_q                [$];
+  window_burst     resp_q             [$];
+  window_burst     completed          [$];
   int unsigned     w_beat;
   int unsigned     w_bursts_sent;
   int unsigned     writes_posted;
@@ -212,16 +212,27 @@ module evn_axi_window_master
           window_burst b;
           b = resp_q.pop_front();
           if (w_bursts_sent == 0) begin
-            fail($sformatf("window write response id %0h before the last beat of its burst", i_bid));
+            fail($sformatf("window write response id %0h before the last beat of its burst", i_bid
+                 ));
           end else begin
             w_bursts_sent--;
           end
           if (i_bid !== b.id) begin
-            fail($sformatf("window write response id %0h, expected id %0h (burst at 0x%0h)", i_bid, b.id, b.addr));
+            fail($sformatf(
+                 "window write response id %0h, expected id %0h (burst at 0x%0h)",
+                 i_bid,
+                 b.id,
+                 b.addr
+                 ));
           end
           if (i_bresp !== b.expect_resp) begin
-            fail($sformatf("window write at 0x%0h id %0h: BRESP %0d, expected %0d", b.addr, b.id, i_bresp,
-                   b.expect_resp));
+            fail($sformatf(
+                 "window write at 0x%0h id %0h: BRESP %0d, expected %0d",
+                 b.addr,
+                 b.id,
+                 i_bresp,
+                 b.expect_resp
+                 ));
           end
           b.resp = i_bresp;
           b.done = 1'b1;
@@ -266,14 +277,16 @@ module evn_axi_window_master
     while (beat <= len) begin
       @(posedge i_clk);
       if (!i_rst_n) begin
-        o_rready  <= 1'b0;
+        o_rready <= 1'b0;
         reads_open = 0;
         read_lock.put(1);
         return;
       end
       if (i_rvalid && o_rready) begin
-        if (i_rid !== id) fail($sformatf("window read beat %0d: RID %0h, expected %0h", beat, i_rid, id));
-        if (i_rresp !== 2'b10) fail($sformatf("window read beat %0d: RRESP %0d, expected SLVERR", beat, i_rresp));
+        if (i_rid !== id)
+          fail($sformatf("window read beat %0d: RID %0h, expected %0h", beat, i_rid, id));
+        if (i_rresp !== 2'b10)
+          fail($sformatf("window read beat %0d: RRESP %0d, expected SLVERR", beat, i_rresp));
         if (i_rdata !== '0) fail($sformatf("window read beat %0d: data not zero", beat));
         if (i_rlast !== (beat == len)) begin
           fail($sformatf("window read beat %0d of %0d: RLAST %0b", beat, len + 1, i_rlast));
@@ -282,7 +295,7 @@ module evn_axi_window_master
       end
       o_rready <= chance(ready_pct);
     end
-    o_rready  <= 1'b0;
+    o_rready <= 1'b0;
     reads_open--;
     ok = 1'b1;
     read_lock.put(1);
@@ -297,24 +310,33 @@ module evn_axi_window_master
   // ==========================================================================
   // Assertions on the engine side
   // ==========================================================================
-  a_b_hold : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_bvalid && !o_bready |=> i_bvalid && $stable({i_bid, i_bresp}))
-    else fail("window B changed or dropped before BREADY");
+  a_b_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_bvalid && !o_bready |=> i_bvalid && $stable(
+      {i_bid, i_bresp}
+  ))
+  else fail("window B changed or dropped before BREADY");
 
-  a_r_hold : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_rvalid && !o_rready |=> i_rvalid && $stable({i_rid, i_rdata, i_rresp, i_rlast}))
-    else fail("window R changed or dropped before RREADY");
+  a_r_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_rvalid && !o_rready |=> i_rvalid && $stable(
+      {i_rid, i_rdata, i_rresp, i_rlast}
+  ))
+  else fail("window R changed or dropped before RREADY");
 
-  a_r_requested : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_rvalid |-> reads_open > 0)
-    else fail("window read data with no read outstanding");
+  a_r_requested :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rvalid |-> reads_open > 0)
+  else fail("window read data with no read outstanding");
 
-  a_known : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    !$isunknown({i_awready, i_wready, i_bvalid, i_arready, i_rvalid}))
-    else fail("window slave handshake signal unknown");
+  a_known :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(
+      {i_awready, i_wready, i_bvalid, i_arready, i_rvalid}
+  ))
+  else fail("window slave handshake signal unknown");
 
-  a_reset_quiet : assert property (@(posedge i_clk)
+  a_reset_quiet :
+  assert property (@(posedge i_clk)
     reset_edges > 0 && !i_rst_n |-> !i_awready && !i_wready && !i_bvalid && !i_arready && !i_rvalid)
-    else fail("window slave valid or ready high during reset");
+  else fail("window slave valid or ready high during reset");
 
 endmodule

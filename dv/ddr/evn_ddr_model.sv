@@ -6,25 +6,25 @@ module evn_ddr_model
   import evn_pkg::*;
   import evn_ddr_pkg::*;
 #(
-  parameter int NUM_BANKS    = 16,
-  parameter int READ_LATENCY = 12,
-  parameter int CHANNEL      = 0
+    parameter int NUM_BANKS    = 16,
+    parameter int READ_LATENCY = 12,
+    parameter int CHANNEL      = 0
 ) (
-  input  logic                  i_clk,
-  input  logic                  i_rst_n,
-  input  logic [1:0]            i_cmd_valid,
-  input  phy_cmd_t [1:0]        i_cmd,
-  input  logic                  i_wr_valid,
-  input  logic [LINE_W-1:0]     i_wr_data,
-  input  logic [LINE_BYTES-1:0] i_wr_mask,
-  output logic                  o_rd_valid,
-  output logic [ROB_LINE_W-1:0] o_rd_tag,
-  output logic [LINE_W-1:0]     o_rd_data
+    input  logic                      i_clk,
+    input  logic                      i_rst_n,
+    input  logic     [           1:0] i_cmd_valid,
+    input  phy_cmd_t [           1:0] i_cmd,
+    input  logic                      i_wr_valid,
+    input  logic     [    LINE_W-1:0] i_wr_data,
+    input  logic     [LINE_BYTES-1:0] i_wr_mask,
+    output logic                      o_rd_valid,
+    output logic     [ROB_LINE_W-1:0] o_rd_tag,
+    output logic     [    LINE_W-1:0] o_rd_data
 );
 
-  localparam int     BANKS_PER_GROUP = NUM_BANKS / NUM_BANK_GROUPS;
-  localparam int     COMMAND_CODES   = 16;
-  localparam longint NEVER           = -(longint'(1) <<< 40);
+  localparam int BANKS_PER_GROUP = NUM_BANKS / NUM_BANK_GROUPS;
+  localparam int COMMAND_CODES = 16;
+  localparam longint NEVER = -(longint'(1) <<< 40);
 
   // ==========================================================================
   // State
@@ -55,58 +55,58 @@ module evn_ddr_model
     logic [LINE_W-1:0]     data;
   } read_t;
 
-  bank_t             banks [NUM_BANKS];
-  power_e            power;
-  longint            act_window [$];
-  longint            last_act_time;
-  longint            rd_group_time [NUM_BANK_GROUPS];
-  longint            wr_group_time [NUM_BANK_GROUPS];
-  longint            last_rd_time;
-  longint            refab_time;
-  longint            preab_time;
-  longint            pde_time;
-  longint            pdx_time;
-  longint            sre_time;
-  longint            srx_time;
-  longint            mrw_time;
-  int                timing [TIMING_COUNT];
-  longint unsigned   cycle;
-  int                column_commands;
+  bank_t                        banks                 [      NUM_BANKS];
+  power_e                       power;
+  longint                       act_window            [              $];
+  longint                       last_act_time;
+  longint                       rd_group_time         [NUM_BANK_GROUPS];
+  longint                       wr_group_time         [NUM_BANK_GROUPS];
+  longint                       last_rd_time;
+  longint                       refab_time;
+  longint                       preab_time;
+  longint                       pde_time;
+  longint                       pdx_time;
+  longint                       sre_time;
+  longint                       srx_time;
+  longint                       mrw_time;
+  int                           timing                [   TIMING_COUNT];
+  longint unsigned              cycle;
+  int                           column_commands;
 
-  logic [LINE_W-1:0] memory [longint unsigned];
-  read_t             read_queue [$];
-  bit                write_owed;
-  bit                write_owed_next;
-  bit                write_target;
-  longint unsigned   write_key;
+  logic            [LINE_W-1:0] memory                [longint unsigned];
+  read_t                        read_queue            [              $];
+  bit                           write_owed;
+  bit                           write_owed_next;
+  bit                           write_target;
+  longint unsigned              write_key;
 
-  bit                lag_armed;
-  longint            lag_boundary;
-  longint            self_refresh_due;
-  int                debt [NUM_BANKS];
-  bit                lag_late [NUM_BANKS];
+  bit                           lag_armed;
+  longint                       lag_boundary;
+  longint                       self_refresh_due;
+  int                           debt                  [      NUM_BANKS];
+  bit                           lag_late              [      NUM_BANKS];
 
   // ==========================================================================
   // Counters read by testbenches
   // ==========================================================================
-  longint unsigned   command_count [COMMAND_CODES];
-  longint unsigned   refresh_count [NUM_BANKS];
-  longint unsigned   self_refresh_count [NUM_BANKS];
-  int                max_debt [NUM_BANKS];
-  longint unsigned   busy_count;
-  int                error_count;
-  int                rule_errors [RULE_COUNT];
-  bit                expect_errors;
+  longint unsigned              command_count         [  COMMAND_CODES];
+  longint unsigned              refresh_count         [      NUM_BANKS];
+  longint unsigned              self_refresh_count    [      NUM_BANKS];
+  int                           max_debt              [      NUM_BANKS];
+  longint unsigned              busy_count;
+  int                           error_count;
+  int                           rule_errors           [     RULE_COUNT];
+  bit                           expect_errors;
 
   // ==========================================================================
   // Knobs
   // ==========================================================================
   // Each RD adds a latency drawn from this range to READ_LATENCY. Returns
   // stay in RD order, so a long draw also holds back the reads behind it.
-  int unsigned       extra_latency_min = 0;
-  int unsigned       extra_latency_max = 0;
+  int unsigned                  extra_latency_min = 0;
+  int unsigned                  extra_latency_max = 0;
 
-  string             instance_name;
+  string                        instance_name;
 
   initial begin
     instance_name = $sformatf("%m");
@@ -177,8 +177,14 @@ module evn_ddr_model
   // Flags a command issued less than the rule's timing value after an earlier one.
   function automatic void check_gap(rule_e rule, longint from, longint now, string what);
     if (now - from < longint'(timing[rule])) begin
-      violation(rule, $sformatf("%s at tCK %0d is %0d tCK after tCK %0d, needs %0d", what, now,
-                                now - from, from, timing[rule]));
+      violation(rule, $sformatf(
+                "%s at tCK %0d is %0d tCK after tCK %0d, needs %0d",
+                what,
+                now,
+                now - from,
+                from,
+                timing[rule]
+                ));
     end
   endfunction
 
@@ -206,16 +212,16 @@ module evn_ddr_model
       wr_group_time[g] = NEVER;
     end
     act_window.delete();
-    power         = POWER_ACTIVE;
-    last_act_time = NEVER;
-    last_rd_time  = NEVER;
-    refab_time    = NEVER;
-    preab_time    = NEVER;
-    pde_time      = NEVER;
-    pdx_time      = NEVER;
-    sre_time      = NEVER;
-    srx_time      = NEVER;
-    mrw_time      = NEVER;
+    power            = POWER_ACTIVE;
+    last_act_time    = NEVER;
+    last_rd_time     = NEVER;
+    refab_time       = NEVER;
+    preab_time       = NEVER;
+    pde_time         = NEVER;
+    pdx_time         = NEVER;
+    sre_time         = NEVER;
+    srx_time         = NEVER;
+    mrw_time         = NEVER;
     lag_armed        = 1'b0;
     lag_boundary     = NEVER;
     self_refresh_due = NEVER;
@@ -297,8 +303,8 @@ module evn_ddr_model
     foreach (debt[b]) begin
       if (debt[b] > DEBT_LIMIT && !lag_late[b]) begin
         lag_late[b] = 1'b1;
-        violation(RULE_REFRESH_LAG, $sformatf("%s owes %0d refreshes at tCK %0d", bank_text(b),
-                                              debt[b], now));
+        violation(RULE_REFRESH_LAG, $sformatf(
+                  "%s owes %0d refreshes at tCK %0d", bank_text(b), debt[b], now));
       end else if (debt[b] <= DEBT_LIMIT) begin
         lag_late[b] = 1'b0;
       end
@@ -311,8 +317,13 @@ module evn_ddr_model
   function automatic void activate_window(longint now, string what);
     check_gap(RULE_TRRD, last_act_time, now, what);
     if (act_window.size() >= 4 && now - act_window[act_window.size() - 4] < longint'(timing[T_FAW])) begin
-      violation(RULE_TFAW, $sformatf("%s at tCK %0d is the fifth ACT or REFPB since tCK %0d, window %0d",
-                                     what, now, act_window[act_window.size() - 4], timing[T_FAW]));
+      violation(RULE_TFAW, $sformatf(
+                "%s at tCK %0d is the fifth ACT or REFPB since tCK %0d, window %0d",
+                what,
+                now,
+                act_window[act_window.size()-4],
+                timing[T_FAW]
+                ));
     end
     act_window.push_back(now);
     if (act_window.size() > 4) void'(act_window.pop_front());
@@ -326,19 +337,20 @@ module evn_ddr_model
   endfunction
 
   function automatic void column(phy_cmd_t command, int bank, longint now, string what);
-    bit  is_read;
-    int  group;
+    bit is_read;
+    int group;
     column_commands++;
     is_read = (command.cmd == CMD_RD);
     group   = int'(command.bg);
     if (column_commands > 1) begin
-      violation(RULE_COLUMN_RATE, $sformatf("%s at tCK %0d is the second RD or WR of its cycle", what, now));
+      violation(RULE_COLUMN_RATE, $sformatf(
+                "%s at tCK %0d is the second RD or WR of its cycle", what, now));
     end
 
     // Bank state
     if (bank_in_refresh(bank, now)) begin
-      violation(RULE_BANK_REFRESH, $sformatf("%s at tCK %0d during REFPB of tCK %0d", what, now,
-                                             banks[bank].refresh_time));
+      violation(RULE_BANK_REFRESH, $sformatf(
+                "%s at tCK %0d during REFPB of tCK %0d", what, now, banks[bank].refresh_time));
     end else if (!banks[bank].open) begin
       violation(RULE_COLUMN_CLOSED, $sformatf("%s at tCK %0d", what, now));
     end else begin
@@ -358,10 +370,10 @@ module evn_ddr_model
 
     // Data
     if (is_read) begin
-      read_t            entry;
-      longint unsigned  key;
-      key        = memory_key(bank, banks[bank].row, command.col);
-      entry.due  = cycle + longint'(READ_LATENCY) - 1;
+      read_t           entry;
+      longint unsigned key;
+      key       = memory_key(bank, banks[bank].row, command.col);
+      entry.due = cycle + longint'(READ_LATENCY) - 1;
       if (extra_latency_max > extra_latency_min) begin
         entry.due += longint'($urandom_range(extra_latency_max, extra_latency_min));
       end else begin
@@ -374,10 +386,10 @@ module evn_ddr_model
       rd_group_time[group] = now;
       last_rd_time = now;
     end else begin
-      write_owed_next = 1'b1;
-      write_target    = banks[bank].open;
-      write_key       = memory_key(bank, banks[bank].row, command.col);
-      banks[bank].wr_time = now;
+      write_owed_next      = 1'b1;
+      write_target         = banks[bank].open;
+      write_key            = memory_key(bank, banks[bank].row, command.col);
+      banks[bank].wr_time  = now;
       wr_group_time[group] = now;
     end
 
@@ -399,20 +411,26 @@ module evn_ddr_model
     string what;
     bank = flat_bank(command.bg, command.ba);
     what = command.cmd inside {CMD_ACT, CMD_RD, CMD_WR, CMD_PRE, CMD_REFPB} ?
-           $sformatf("%s %s", command.cmd.name(), bank_text(bank)) : command.cmd.name();
+        $sformatf("%s %s", command.cmd.name(), bank_text(bank)) : command.cmd.name();
     if (int'(command.cmd) < COMMAND_CODES) command_count[command.cmd]++;
     if (command.cmd == CMD_NOP) return;
 
-    if ((command.cmd == CMD_ACT && $isunknown(command.row)) ||
-        (command.cmd inside {CMD_RD, CMD_WR} && $isunknown({command.col, command.ap})) ||
-        (command.cmd == CMD_RD && $isunknown(command.tag))) begin
-      violation(RULE_UNKNOWN, $sformatf("%s at tCK %0d carries an unknown row, column or tag", what, now));
+    if ((command.cmd == CMD_ACT && $isunknown(
+            command.row
+        )) || (command.cmd inside {CMD_RD, CMD_WR} && $isunknown(
+            {command.col, command.ap}
+        )) || (command.cmd == CMD_RD && $isunknown(
+            command.tag
+        ))) begin
+      violation(RULE_UNKNOWN, $sformatf(
+                "%s at tCK %0d carries an unknown row, column or tag", what, now));
     end
 
     if (NUM_BANKS == 8 && command.ba[1] &&
         command.cmd inside {CMD_ACT, CMD_RD, CMD_WR, CMD_PRE, CMD_REFPB}) begin
-      violation(RULE_BANK_ADDRESS, $sformatf("%s at tCK %0d has ba %0d in an 8-bank build",
-                                             command.cmd.name(), now, command.ba));
+      violation(RULE_BANK_ADDRESS, $sformatf(
+                "%s at tCK %0d has ba %0d in an 8-bank build", command.cmd.name(), now, command.ba
+                ));
     end
 
     // Commands that hold off every other command
@@ -450,8 +468,8 @@ module evn_ddr_model
 
       CMD_PRE: begin
         if (bank_in_refresh(bank, now)) begin
-          violation(RULE_BANK_REFRESH, $sformatf("%s at tCK %0d during REFPB of tCK %0d", what, now,
-                                                 banks[bank].refresh_time));
+          violation(RULE_BANK_REFRESH, $sformatf(
+                    "%s at tCK %0d during REFPB of tCK %0d", what, now, banks[bank].refresh_time));
         end else if (!banks[bank].open) begin
           violation(RULE_PRE_CLOSED, $sformatf("%s at tCK %0d", what, now));
         end else begin
@@ -472,7 +490,8 @@ module evn_ddr_model
           end
           banks[b].open = 1'b0;
         end
-        if (refreshing) violation(RULE_BANK_REFRESH, $sformatf("PREAB at tCK %0d during a REFPB", now));
+        if (refreshing)
+          violation(RULE_BANK_REFRESH, $sformatf("PREAB at tCK %0d during a REFPB", now));
         preab_time = now;
       end
 
@@ -485,7 +504,8 @@ module evn_ddr_model
           if (bank_in_refresh(b, now)) refreshing = 1'b1;
           else if (bank_busy_open(b, now)) any_open = 1'b1;
         end
-        if (refreshing) violation(RULE_BANK_REFRESH, $sformatf("REFAB at tCK %0d during a REFPB", now));
+        if (refreshing)
+          violation(RULE_BANK_REFRESH, $sformatf("REFAB at tCK %0d during a REFPB", now));
         if (any_open) violation(RULE_REFAB_OPEN, $sformatf("REFAB at tCK %0d", now));
         check_gap(RULE_TRPAB, preab_time, now, what);
         refab_time = now;
@@ -495,7 +515,8 @@ module evn_ddr_model
       CMD_REFPB: begin
         longint other_time;
         other_time = NEVER;
-        if (bank_busy_open(bank, now)) violation(RULE_REFPB_OPEN, $sformatf("%s at tCK %0d", what, now));
+        if (bank_busy_open(bank, now))
+          violation(RULE_REFPB_OPEN, $sformatf("%s at tCK %0d", what, now));
         check_gap(RULE_TRP, banks[bank].pre_time, now, what);
         check_gap(RULE_TRPAB, preab_time, now, what);
         check_gap(RULE_TRFCPB, banks[bank].refresh_time, now, what);
@@ -517,7 +538,8 @@ module evn_ddr_model
           if (bank_in_refresh(b, now)) refreshing = 1'b1;
           else if (bank_busy_open(b, now)) any_open = 1'b1;
         end
-        if (refreshing) violation(RULE_BANK_REFRESH, $sformatf("SRE at tCK %0d during a REFPB", now));
+        if (refreshing)
+          violation(RULE_BANK_REFRESH, $sformatf("SRE at tCK %0d during a REFPB", now));
         if (any_open) violation(RULE_SRE_OPEN, $sformatf("SRE at tCK %0d", now));
         power            = POWER_SELF_REFRESH;
         sre_time         = now;
@@ -556,9 +578,11 @@ module evn_ddr_model
   // ==========================================================================
   function automatic void accept_write_data();
     if (i_wr_valid && !write_owed) begin
-      violation(RULE_WRITE_DATA, $sformatf("write data in cycle %0d without a WR in the cycle before", cycle));
+      violation(RULE_WRITE_DATA, $sformatf(
+                "write data in cycle %0d without a WR in the cycle before", cycle));
     end else if (!i_wr_valid && write_owed) begin
-      violation(RULE_WRITE_DATA, $sformatf("no write data in cycle %0d for the WR of the cycle before", cycle));
+      violation(RULE_WRITE_DATA, $sformatf(
+                "no write data in cycle %0d for the WR of the cycle before", cycle));
     end else if (i_wr_valid && $isunknown(i_wr_mask)) begin
       violation(RULE_UNKNOWN, $sformatf("write mask unknown in cycle %0d", cycle));
     end else if (i_wr_valid && write_target) begin
@@ -568,7 +592,8 @@ module evn_ddr_model
         if (i_wr_mask[i]) line[8*i+:8] = i_wr_data[8*i+:8];
       end
       if ($isunknown(line)) begin
-        violation(RULE_UNKNOWN, $sformatf("write data unknown in an enabled byte in cycle %0d", cycle));
+        violation(RULE_UNKNOWN, $sformatf(
+                  "write data unknown in an enabled byte in cycle %0d", cycle));
       end
       memory[write_key] = line;
     end
@@ -600,7 +625,9 @@ module evn_ddr_model
         for (int slot = 0; slot < 2; slot++) begin
           longint now;
           now = 2 * longint'(cycle) + longint'(slot);
-          if (i_cmd_valid[slot] && $isunknown({i_cmd[slot].cmd, i_cmd[slot].bg, i_cmd[slot].ba})) begin
+          if (i_cmd_valid[slot] && $isunknown(
+                  {i_cmd[slot].cmd, i_cmd[slot].bg, i_cmd[slot].ba}
+              )) begin
             violation(RULE_UNKNOWN, $sformatf("command or bank unknown at tCK %0d", now));
           end else if (i_cmd_valid[slot]) begin
             if (i_cmd[slot].cmd inside {CMD_ACT, CMD_RD, CMD_WR, CMD_REFAB, CMD_REFPB, CMD_SRE,
@@ -634,9 +661,11 @@ module evn_ddr_model
   end
 
   final begin
-    $display("%s (CHANNEL %0d): %0d RD, %0d WR, %0d ACT, %0d REFAB, %0d REFPB, %0d busy cycles, %0d errors",
-             instance_name, CHANNEL, command_count[CMD_RD], command_count[CMD_WR], command_count[CMD_ACT],
-             command_count[CMD_REFAB], command_count[CMD_REFPB], busy_count, error_count);
+    $display(
+        "%s (CHANNEL %0d): %0d RD, %0d WR, %0d ACT, %0d REFAB, %0d REFPB, %0d busy cycles, %0d errors",
+        instance_name, CHANNEL, command_count[CMD_RD], command_count[CMD_WR],
+        command_count[CMD_ACT], command_count[CMD_REFAB], command_count[CMD_REFPB], busy_count,
+        error_count);
   end
 
   // ==========================================================================
@@ -644,9 +673,9 @@ module evn_ddr_model
   // ==========================================================================
   initial begin
     assert (NUM_BANKS == 8 || NUM_BANKS == 16)
-      else $fatal(1, "ddr model: NUM_BANKS %0d is not 8 or 16", NUM_BANKS);
+    else $fatal(1, "ddr model: NUM_BANKS %0d is not 8 or 16", NUM_BANKS);
     assert (READ_LATENCY >= 1)
-      else $fatal(1, "ddr model: READ_LATENCY %0d is below one cycle", READ_LATENCY);
+    else $fatal(1, "ddr model: READ_LATENCY %0d is below one cycle", READ_LATENCY);
   end
 
 endmodule

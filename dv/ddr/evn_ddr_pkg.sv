@@ -12,42 +12,42 @@ package evn_ddr_pkg;
   // The timing rules come first, in timing_e order, so a timing rule and its
   // timing register share one index.
   typedef enum int {
-    RULE_TRCD           = 0,
-    RULE_TRP            = 1,
-    RULE_TRAS           = 2,
-    RULE_TRC            = 3,
-    RULE_TRTP           = 4,
-    RULE_TWR            = 5,
-    RULE_TRRD           = 6,
-    RULE_TFAW           = 7,
-    RULE_TCCD_S         = 8,
-    RULE_TCCD_L         = 9,
-    RULE_TWTR_S         = 10,
-    RULE_TWTR_L         = 11,
-    RULE_TRTW           = 12,
-    RULE_TRFCAB         = 13,
-    RULE_TRFCPB         = 14,
-    RULE_TPBR2PBR       = 15,
-    RULE_TRPAB          = 16,
-    RULE_TXP            = 17,
-    RULE_TXSR           = 18,
-    RULE_TCKE           = 19,
-    RULE_TSR            = 20,
-    RULE_TMRW           = 21,
-    RULE_ACT_OPEN       = 22,
-    RULE_COLUMN_CLOSED  = 23,
-    RULE_PRE_CLOSED     = 24,
-    RULE_REFPB_OPEN     = 25,
-    RULE_REFAB_OPEN     = 26,
-    RULE_SRE_OPEN       = 27,
-    RULE_POWER_STATE    = 28,
-    RULE_BANK_REFRESH   = 29,
-    RULE_COLUMN_RATE    = 30,
-    RULE_WRITE_DATA     = 31,
-    RULE_BANK_ADDRESS   = 32,
-    RULE_COMMAND_CODE   = 33,
-    RULE_UNKNOWN        = 34,
-    RULE_REFRESH_LAG    = 35
+    RULE_TRCD          = 0,
+    RULE_TRP           = 1,
+    RULE_TRAS          = 2,
+    RULE_TRC           = 3,
+    RULE_TRTP          = 4,
+    RULE_TWR           = 5,
+    RULE_TRRD          = 6,
+    RULE_TFAW          = 7,
+    RULE_TCCD_S        = 8,
+    RULE_TCCD_L        = 9,
+    RULE_TWTR_S        = 10,
+    RULE_TWTR_L        = 11,
+    RULE_TRTW          = 12,
+    RULE_TRFCAB        = 13,
+    RULE_TRFCPB        = 14,
+    RULE_TPBR2PBR      = 15,
+    RULE_TRPAB         = 16,
+    RULE_TXP           = 17,
+    RULE_TXSR          = 18,
+    RULE_TCKE          = 19,
+    RULE_TSR           = 20,
+    RULE_TMRW          = 21,
+    RULE_ACT_OPEN      = 22,
+    RULE_COLUMN_CLOSED = 23,
+    RULE_PRE_CLOSED    = 24,
+    RULE_REFPB_OPEN    = 25,
+    RULE_REFAB_OPEN    = 26,
+    RULE_SRE_OPEN      = 27,
+    RULE_POWER_STATE   = 28,
+    RULE_BANK_REFRESH  = 29,
+    RULE_COLUMN_RATE   = 30,
+    RULE_WRITE_DATA    = 31,
+    RULE_BANK_ADDRESS  = 32,
+    RULE_COMMAND_CODE  = 33,
+    RULE_UNKNOWN       = 34,
+    RULE_REFRESH_LAG   = 35
   } rule_e;
 
   localparam int RULE_COUNT = 36;
@@ -61,30 +61,30 @@ package evn_ddr_pkg;
   // ==========================================================================
   // Timing table reset values, in tCK
   // ==========================================================================
-  localparam int TIMING_RESET [TIMING_COUNT] = '{
-    15,   // tRCD
-    15,   // tRP
-    34,   // tRAS
-    48,   // tRC
-    6,    // tRTP
-    28,   // tWR
-    4,    // tRRD
-    20,   // tFAW
-    2,    // tCCD_S
-    4,    // tCCD_L
-    10,   // tWTR_S
-    16,   // tWTR_L
-    8,    // tRTW
-    280,  // tRFCab
-    140,  // tRFCpb
-    72,   // tpbR2pbR
-    17,   // tRPab
-    6,    // tXP
-    288,  // tXSR
-    6,    // tCKE
-    12,   // tSR
-    8,    // tMRW
-    3120  // tREFI
+  localparam int TIMING_RESET[TIMING_COUNT] = '{
+      15,  // tRCD
+      15,  // tRP
+      34,  // tRAS
+      48,  // tRC
+      6,  // tRTP
+      28,  // tWR
+      4,  // tRRD
+      20,  // tFAW
+      2,  // tCCD_S
+      4,  // tCCD_L
+      10,  // tWTR_S
+      16,  // tWTR_L
+      8,  // tRTW
+      280,  // tRFCab
+      140,  // tRFCpb
+      72,  // tpbR2pbR
+      17,  // tRPab
+      6,  // tXP
+      288,  // tXSR
+      6,  // tCKE
+      12,  // tSR
+      8,  // tMRW
+      3120  // tREFI
   };
 
   // ==========================================================================

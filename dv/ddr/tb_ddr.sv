@@ -3,8 +3,8 @@
 // ============================================================================
 
 module tb_ddr #(
-  parameter int NUM_BANKS    = 16,
-  parameter int READ_LATENCY = 12
+    parameter int NUM_BANKS    = 16,
+    parameter int READ_LATENCY = 12
 );
   import evn_pkg::*;
   import evn_ddr_pkg::*;
@@ -12,46 +12,68 @@ module tb_ddr #(
   // ==========================================================================
   // Settings
   // ==========================================================================
-  localparam int     BANKS_PER_GROUP = NUM_BANKS / NUM_BANK_GROUPS;
-  localparam longint WATCHDOG        = 200_000;
-  localparam int     LONG_REFI       = 1_000_000;
-  localparam int     LAG_REFI        = 1_000;
-  localparam int     LAG_RFCAB       = 10;
-  localparam int     DRAIN           = 2 * READ_LATENCY + 20;
-  localparam int     RETURN_SLACK    = 8;
+  localparam int BANKS_PER_GROUP = NUM_BANKS / NUM_BANK_GROUPS;
+  localparam longint WATCHDOG = 200_000;
+  localparam int LONG_REFI = 1_000_000;
+  localparam int LAG_REFI = 1_000;
+  localparam int LAG_RFCAB = 10;
+  localparam int DRAIN = 2 * READ_LATENCY + 20;
+  localparam int RETURN_SLACK = 8;
 
   // Timing reset values of interface.rst 7.3, in tCK
-  localparam int TRCD     = 15;
-  localparam int TRP      = 15;
-  localparam int TRAS     = 34;
-  localparam int TRC      = 48;
-  localparam int TRTP     = 6;
-  localparam int TWR      = 28;
-  localparam int TRRD     = 4;
-  localparam int TFAW     = 20;
-  localparam int TCCD_S   = 2;
-  localparam int TCCD_L   = 4;
-  localparam int TWTR_S   = 10;
-  localparam int TWTR_L   = 16;
-  localparam int TRTW     = 8;
-  localparam int TRFCAB   = 280;
-  localparam int TRFCPB   = 140;
+  localparam int TRCD = 15;
+  localparam int TRP = 15;
+  localparam int TRAS = 34;
+  localparam int TRC = 48;
+  localparam int TRTP = 6;
+  localparam int TWR = 28;
+  localparam int TRRD = 4;
+  localparam int TFAW = 20;
+  localparam int TCCD_S = 2;
+  localparam int TCCD_L = 4;
+  localparam int TWTR_S = 10;
+  localparam int TWTR_L = 16;
+  localparam int TRTW = 8;
+  localparam int TRFCAB = 280;
+  localparam int TRFCPB = 140;
   localparam int TPBR2PBR = 72;
-  localparam int TRPAB    = 17;
-  localparam int TXP      = 6;
-  localparam int TXSR     = 288;
-  localparam int TCKE     = 6;
-  localparam int TSR      = 12;
-  localparam int TMRW     = 8;
-  localparam int TREFI    = 3120;
+  localparam int TRPAB = 17;
+  localparam int TXP = 6;
+  localparam int TXSR = 288;
+  localparam int TCKE = 6;
+  localparam int TSR = 12;
+  localparam int TMRW = 8;
+  localparam int TREFI = 3120;
 
   // Refresh lag limits of interface.rst 7.4
   localparam int LAG_LIMIT = 8;
   localparam int LAG_FLOOR = -8;
 
   // Variants run for each timing rule, in timing_e order
-  localparam int TIMING_VARIANTS [TIMING_COUNT] = '{
-    2, 5, 2, 1, 2, 2, 3, 2, 2, 3, 1, 1, 2, 2, 2, 1, 3, 2, 2, 1, 1, 2, 0
+  localparam int TIMING_VARIANTS[TIMING_COUNT] = '{
+      2,
+      5,
+      2,
+      1,
+      2,
+      2,
+      3,
+      2,
+      2,
+      3,
+      1,
+      1,
+      2,
+      2,
+      2,
+      1,
+      3,
+      2,
+      2,
+      1,
+      1,
+      2,
+      0
   };
 
   typedef struct {
@@ -78,60 +100,60 @@ module tb_ddr #(
   // Clock, reset and model
   // ==========================================================================
   // One time unit per device clock: an engine cycle holds slot 0 and slot 1.
-  logic                  clk = 1'b0;
-  logic                  rst_n = 1'b0;
-  logic [1:0]            cmd_valid = '0;
-  phy_cmd_t [1:0]        cmd = '0;
-  logic                  wr_valid = 1'b0;
-  logic [LINE_W-1:0]     wr_data = '0;
-  logic [LINE_BYTES-1:0] wr_mask = '0;
-  logic                  rd_valid;
-  logic [ROB_LINE_W-1:0] rd_tag;
-  logic [LINE_W-1:0]     rd_data;
+  logic                      clk = 1'b0;
+  logic                      rst_n = 1'b0;
+  logic     [           1:0] cmd_valid = '0;
+  phy_cmd_t [           1:0] cmd = '0;
+  logic                      wr_valid = 1'b0;
+  logic     [    LINE_W-1:0] wr_data = '0;
+  logic     [LINE_BYTES-1:0] wr_mask = '0;
+  logic                      rd_valid;
+  logic     [ROB_LINE_W-1:0] rd_tag;
+  logic     [    LINE_W-1:0] rd_data;
 
   always #1 clk = ~clk;
 
   evn_ddr_model #(
-    .NUM_BANKS   (NUM_BANKS),
-    .READ_LATENCY(READ_LATENCY)
+      .NUM_BANKS   (NUM_BANKS),
+      .READ_LATENCY(READ_LATENCY)
   ) ddr (
-    .i_clk      (clk),
-    .i_rst_n    (rst_n),
-    .i_cmd_valid(cmd_valid),
-    .i_cmd      (cmd),
-    .i_wr_valid (wr_valid),
-    .i_wr_data  (wr_data),
-    .i_wr_mask  (wr_mask),
-    .o_rd_valid (rd_valid),
-    .o_rd_tag   (rd_tag),
-    .o_rd_data  (rd_data)
+      .i_clk      (clk),
+      .i_rst_n    (rst_n),
+      .i_cmd_valid(cmd_valid),
+      .i_cmd      (cmd),
+      .i_wr_valid (wr_valid),
+      .i_wr_data  (wr_data),
+      .i_wr_mask  (wr_mask),
+      .o_rd_valid (rd_valid),
+      .o_rd_tag   (rd_tag),
+      .o_rd_data  (rd_data)
   );
 
   // ==========================================================================
   // Testbench state
   // ==========================================================================
-  planned_t          plan [longint];
-  beat_t             beats [longint];
-  return_t           returns [$];
-  longint            cycle;
-  longint            engine_cycles;
-  int                reset_edges;
-  bit                reset_noise;
-  int                next_tag;
-  logic [LINE_W-1:0] returned [int];
-  int                last_tag;
+  planned_t              plan            [longint];
+  beat_t                 beats           [longint];
+  return_t               returns         [         $];
+  longint                cycle;
+  longint                engine_cycles;
+  int                    reset_edges;
+  bit                    reset_noise;
+  int                    next_tag;
+  logic     [LINE_W-1:0] returned        [int];
+  int                    last_tag;
 
-  longint            seen_count [16];
-  longint            seen_refresh [NUM_BANKS];
-  longint            seen_busy;
+  longint                seen_count      [        16];
+  longint                seen_refresh    [ NUM_BANKS];
+  longint                seen_busy;
 
-  int                errors;
-  int                checks;
-  int                cases;
-  int                planted;
-  longint            returns_checked;
-  int                snap_rules [RULE_COUNT];
-  int                snap_errors;
+  int                    errors;
+  int                    checks;
+  int                    cases;
+  int                    planted;
+  longint                returns_checked;
+  int                    snap_rules      [RULE_COUNT];
+  int                    snap_errors;
 
   initial begin
     cycle           = 0;
@@ -178,13 +200,21 @@ module tb_ddr #(
     int total;
     delta = ddr.rule_errors[rule] - snap_rules[rule];
     total = ddr.error_count - snap_errors;
-    check(delta == count && total == count,
-          $sformatf("%s: %0d violations of %s and %0d in all, expected %0d and %0d", name, delta,
-                    rule_name(rule_e'(rule)), total, count, count));
+    check(delta == count && total == count, $sformatf(
+          "%s: %0d violations of %s and %0d in all, expected %0d and %0d",
+          name,
+          delta,
+          rule_name(
+              rule_e'(rule)
+          ),
+          total,
+          count,
+          count
+          ));
     for (int i = 0; i < RULE_COUNT; i++) begin
       if (i != rule && ddr.rule_errors[i] != snap_rules[i]) begin
-        $display("  %s: unexpected %0d of %s", name, ddr.rule_errors[i] - snap_rules[i],
-                 rule_name(rule_e'(i)));
+        $display("  %s: unexpected %0d of %s", name, ddr.rule_errors[i] - snap_rules[i], rule_name(
+                 rule_e'(i)));
       end
     end
   endfunction
@@ -195,8 +225,8 @@ module tb_ddr #(
     check(total == 0, $sformatf("%s: %0d violations, expected none", name, total));
     for (int i = 0; i < RULE_COUNT; i++) begin
       if (ddr.rule_errors[i] != snap_rules[i]) begin
-        $display("  %s: unexpected %0d of %s", name, ddr.rule_errors[i] - snap_rules[i],
-                 rule_name(rule_e'(i)));
+        $display("  %s: unexpected %0d of %s", name, ddr.rule_errors[i] - snap_rules[i], rule_name(
+                 rule_e'(i)));
       end
     end
   endfunction
@@ -216,8 +246,8 @@ module tb_ddr #(
     return mask;
   endfunction
 
-  function automatic logic [LINE_W-1:0] merge(logic [LINE_W-1:0] old_line, logic [LINE_W-1:0] new_line,
-                                              logic [LINE_BYTES-1:0] mask);
+  function automatic logic [LINE_W-1:0] merge(
+      logic [LINE_W-1:0] old_line, logic [LINE_W-1:0] new_line, logic [LINE_BYTES-1:0] mask);
     logic [LINE_W-1:0] line;
     line = old_line;
     for (int i = 0; i < LINE_BYTES; i++) begin
@@ -232,13 +262,13 @@ module tb_ddr #(
   function automatic phy_cmd_t make(cmd_e code, int bg = 0, int ba = 0, int row = 0, int col = 0,
                                     bit ap = 1'b0);
     phy_cmd_t command;
-    command      = '0;
-    command.cmd  = code;
-    command.bg   = bg;
-    command.ba   = ba;
-    command.row  = row;
-    command.col  = col;
-    command.ap   = ap;
+    command     = '0;
+    command.cmd = code;
+    command.bg  = bg;
+    command.ba  = ba;
+    command.row = row;
+    command.col = col;
+    command.ap  = ap;
     return command;
   endfunction
 
@@ -280,8 +310,9 @@ module tb_ddr #(
     put(tck, make(CMD_MRW, 0, 0, (address << 8) | operand));
   endfunction
 
-  function automatic void rd(longint tck, int bg, int ba, int col, bit ap = 1'b0, bit check_data = 1'b0,
-                             logic [LINE_W-1:0] data = '0, bit loose_time = 1'b0);
+  function automatic void rd(longint tck, int bg, int ba, int col, bit ap = 1'b0,
+                             bit check_data = 1'b0, logic [LINE_W-1:0] data = '0,
+                             bit loose_time = 1'b0);
     phy_cmd_t command;
     command     = make(CMD_RD, bg, ba, 0, col, ap);
     command.tag = next_tag;
@@ -292,7 +323,8 @@ module tb_ddr #(
 
   function automatic void beat(longint engine_cycle, logic [LINE_W-1:0] data,
                                logic [LINE_BYTES-1:0] mask = '1);
-    if (beats.exists(engine_cycle)) fail($sformatf("two write beats planned in cycle %0d", engine_cycle));
+    if (beats.exists(engine_cycle))
+      fail($sformatf("two write beats planned in cycle %0d", engine_cycle));
     beats[engine_cycle] = '{data: data, mask: mask};
   endfunction
 
@@ -363,7 +395,7 @@ module tb_ddr #(
           seen_count[cmd[slot].cmd]++;
           if (cmd[slot].cmd == CMD_REFAB) foreach (seen_refresh[b]) seen_refresh[b]++;
           if (cmd[slot].cmd == CMD_REFPB) begin
-            seen_refresh[int'(cmd[slot].bg) * BANKS_PER_GROUP + int'(cmd[slot].ba) % BANKS_PER_GROUP]++;
+            seen_refresh[int'(cmd[slot].bg)*BANKS_PER_GROUP+int'(cmd[slot].ba)%BANKS_PER_GROUP]++;
           end
         end
       end
@@ -374,21 +406,28 @@ module tb_ddr #(
 
       if (rd_valid === 1'b1) begin
         if (returns.size() == 0) begin
-          fail($sformatf("read return with tag %0d in cycle %0d, no RD outstanding", rd_tag, cycle));
+          fail($sformatf("read return with tag %0d in cycle %0d, no RD outstanding", rd_tag, cycle
+               ));
         end else begin
           return_t expected;
           expected = returns.pop_front();
           returns_checked++;
           returned[int'(rd_tag)] = rd_data;
-          check(rd_tag == expected.tag, $sformatf("read return in cycle %0d has tag %0d, expected %0d",
-                                                  cycle, rd_tag, expected.tag));
+          check(rd_tag == expected.tag, $sformatf(
+                "read return in cycle %0d has tag %0d, expected %0d", cycle, rd_tag, expected.tag));
           if (!expected.loose_time) begin
-            check(cycle == expected.due, $sformatf("read return of tag %0d in cycle %0d, expected %0d",
-                                                   expected.tag, cycle, expected.due));
+            check(cycle == expected.due, $sformatf(
+                  "read return of tag %0d in cycle %0d, expected %0d",
+                  expected.tag,
+                  cycle,
+                  expected.due
+                  ));
           end
           if (expected.check_data) begin
-            check(rd_data === expected.data, $sformatf("read return of tag %0d: data %h, expected %h",
-                                                       expected.tag, rd_data, expected.data));
+            check(
+                rd_data === expected.data, $sformatf(
+                "read return of tag %0d: data %h, expected %h", expected.tag, rd_data, expected.data
+                ));
           end
         end
       end else if (rd_valid !== 1'b0) begin
@@ -405,13 +444,13 @@ module tb_ddr #(
     cycle <= next;
     if (!rst_n && reset_noise) begin
       phy_cmd_t noise;
-      noise         = make(CMD_ACT, 0, 0, 17'h1ABCD);
-      cmd_valid     <= 2'b11;
-      cmd[0]        <= noise;
-      cmd[1]        <= make(CMD_WR, 1, 0, 0, 1);
-      wr_valid      <= 1'b1;
-      wr_data       <= '1;
-      wr_mask       <= '1;
+      noise = make(CMD_ACT, 0, 0, 17'h1ABCD);
+      cmd_valid <= 2'b11;
+      cmd[0]    <= noise;
+      cmd[1]    <= make(CMD_WR, 1, 0, 0, 1);
+      wr_valid  <= 1'b1;
+      wr_data   <= '1;
+      wr_mask   <= '1;
     end else begin
       for (int slot = 0; slot < 2; slot++) begin
         longint tck;
@@ -465,13 +504,13 @@ module tb_ddr #(
   // One bank's sequence from t: masked writes, reads, auto-precharge, a
   // second row and a REFPB. Ends 224 tCK later.
   function automatic bank_result_t bank_block(longint t, int bank);
-    bank_result_t          result;
-    logic [LINE_W-1:0]     first;
-    logic [LINE_W-1:0]     masked;
-    logic [LINE_BYTES-1:0] mask;
-    longint                rd_ap_close;
-    longint                wr_ap_close;
-    longint                last_close;
+    bank_result_t                  result;
+    logic         [    LINE_W-1:0] first;
+    logic         [    LINE_W-1:0] masked;
+    logic         [LINE_BYTES-1:0] mask;
+    longint                        rd_ap_close;
+    longint                        wr_ap_close;
+    longint                        last_close;
 
     result.bg         = bank / BANKS_PER_GROUP;
     result.ba         = bank % BANKS_PER_GROUP;
@@ -503,26 +542,29 @@ module tb_ddr #(
     if (rd_ap_close + TRP + TRAS > wr_ap_close) wr_ap_close = rd_ap_close + TRP + TRAS;
     act(wr_ap_close + TRP, result.bg, result.ba, result.row);
     rd(wr_ap_close + TRP + TRCD, result.bg, result.ba, result.col, 1'b0, 1'b1, result.merged);
-    rd(wr_ap_close + TRP + TRCD + TCCD_L, result.bg, result.ba, result.other_col, 1'b0, 1'b1, result.second);
+    rd(wr_ap_close + TRP + TRCD + TCCD_L, result.bg, result.ba, result.other_col, 1'b0, 1'b1,
+       result.second);
     pre(wr_ap_close + TRP + TRAS, result.bg, result.ba);
     act(wr_ap_close + 2 * TRP + TRAS, result.bg, result.ba, result.other_row);
-    rd(wr_ap_close + 2 * TRP + TRAS + TRCD, result.bg, result.ba, result.col, 1'b1, 1'b1, result.other_data);
+    rd(wr_ap_close + 2 * TRP + TRAS + TRCD, result.bg, result.ba, result.col, 1'b1, 1'b1,
+       result.other_data);
     last_close = wr_ap_close + 2 * TRP + 2 * TRAS;
     refpb(last_close + TRP, result.bg, result.ba);
-    if (last_close + TRP != t + 220) fail($sformatf("bank block ends at +%0d", last_close + TRP - t));
+    if (last_close + TRP != t + 220)
+      fail($sformatf("bank block ends at +%0d", last_close + TRP - t));
     return result;
   endfunction
 
   task automatic legal_traffic();
-    bank_result_t      results [NUM_BANKS];
-    longint            t;
-    longint            init_end;
-    longint            stream;
-    logic [LINE_W-1:0] stream_data [NUM_BANK_GROUPS];
-    int                count_rd;
-    int                count_wr;
-    int                count_act;
-    longint            last_refresh;
+    bank_result_t              results      [      NUM_BANKS];
+    longint                    t;
+    longint                    init_end;
+    longint                    stream;
+    logic         [LINE_W-1:0] stream_data  [NUM_BANK_GROUPS];
+    int                        count_rd;
+    int                        count_wr;
+    int                        count_act;
+    longint                    last_refresh;
 
     $display("-- legal traffic, %0d banks, read latency %0d", NUM_BANKS, READ_LATENCY);
     restart(0);
@@ -557,7 +599,7 @@ module tb_ddr #(
     end
     for (int k = 0; k < 2 * NUM_BANK_GROUPS; k++) begin
       rd(stream + TWTR_L + TCCD_S * k, k % NUM_BANK_GROUPS, 0, 7, 1'b0, 1'b1,
-         stream_data[k % NUM_BANK_GROUPS]);
+         stream_data[k%NUM_BANK_GROUPS]);
     end
     t = stream + TWTR_L + TCCD_S * (2 * NUM_BANK_GROUPS - 1) + TRTP;
 
@@ -583,40 +625,48 @@ module tb_ddr #(
     run_to(t + DRAIN);
 
     expect_silent("legal traffic");
-    check(returns.size() == 0, $sformatf("legal traffic: %0d read returns outstanding", returns.size()));
+    check(returns.size() == 0, $sformatf(
+          "legal traffic: %0d read returns outstanding", returns.size()));
 
     // Contents seen through peek
     for (int bank = 0; bank < NUM_BANKS; bank++) begin
       bank_result_t r;
       r = results[bank];
-      check(ddr.peek(r.bg, r.ba, r.row, r.col) === r.merged,
-            $sformatf("peek bg %0d ba %0d row %h col %0d: masked write not merged", r.bg, r.ba,
-                      r.row, r.col));
-      check(ddr.peek(r.bg, r.ba, r.row, r.other_col) === r.second,
-            $sformatf("peek bg %0d ba %0d row %h col %0d", r.bg, r.ba, r.row, r.other_col));
-      check(ddr.peek(r.bg, r.ba, r.other_row, r.col) === r.other_data,
-            $sformatf("peek bg %0d ba %0d row %h col %0d", r.bg, r.ba, r.other_row, r.col));
+      check(ddr.peek(r.bg, r.ba, r.row, r.col) === r.merged, $sformatf(
+            "peek bg %0d ba %0d row %h col %0d: masked write not merged", r.bg, r.ba, r.row, r.col
+            ));
+      check(ddr.peek(r.bg, r.ba, r.row, r.other_col) === r.second, $sformatf(
+            "peek bg %0d ba %0d row %h col %0d", r.bg, r.ba, r.row, r.other_col));
+      check(ddr.peek(r.bg, r.ba, r.other_row, r.col) === r.other_data, $sformatf(
+            "peek bg %0d ba %0d row %h col %0d", r.bg, r.ba, r.other_row, r.col));
     end
 
     // Counters against the commands on the pins
     count_act = 4 * NUM_BANKS + NUM_BANK_GROUPS + 2;
     count_rd  = 5 * NUM_BANKS + 2 * NUM_BANK_GROUPS + 1;
     count_wr  = 4 * NUM_BANKS + NUM_BANK_GROUPS;
-    check(seen_count[CMD_ACT] == count_act && seen_count[CMD_RD] == count_rd &&
+    check(
+        seen_count[CMD_ACT] == count_act && seen_count[CMD_RD] == count_rd &&
           seen_count[CMD_WR] == count_wr && seen_count[CMD_MRW] == 3,
-          $sformatf("legal traffic: %0d ACT %0d RD %0d WR %0d MRW on the pins", seen_count[CMD_ACT],
-                    seen_count[CMD_RD], seen_count[CMD_WR], seen_count[CMD_MRW]));
+        $sformatf(
+        "legal traffic: %0d ACT %0d RD %0d WR %0d MRW on the pins",
+        seen_count[CMD_ACT],
+        seen_count[CMD_RD],
+        seen_count[CMD_WR],
+        seen_count[CMD_MRW]
+        ));
     foreach (seen_count[code]) begin
-      check(ddr.command_count[code] == seen_count[code],
-            $sformatf("command_count[%0d] is %0d, %0d issued", code, ddr.command_count[code],
-                      seen_count[code]));
+      check(ddr.command_count[code] == seen_count[code], $sformatf(
+            "command_count[%0d] is %0d, %0d issued", code, ddr.command_count[code], seen_count[code]
+            ));
     end
     foreach (seen_refresh[b]) begin
       check(ddr.refresh_count[b] == seen_refresh[b] && seen_refresh[b] == (b == 0 ? 3 : 2),
-            $sformatf("refresh_count[%0d] is %0d, %0d issued", b, ddr.refresh_count[b], seen_refresh[b]));
+            $sformatf(
+            "refresh_count[%0d] is %0d, %0d issued", b, ddr.refresh_count[b], seen_refresh[b]));
     end
-    check(ddr.busy_count == seen_busy && seen_busy == count_rd + count_wr,
-          $sformatf("busy_count is %0d, %0d cycles with a column command", ddr.busy_count, seen_busy));
+    check(ddr.busy_count == seen_busy && seen_busy == count_rd + count_wr, $sformatf(
+          "busy_count is %0d, %0d cycles with a column command", ddr.busy_count, seen_busy));
     cases++;
   endtask
 
@@ -629,8 +679,14 @@ module tb_ddr #(
     int     s;
     string  name;
 
-    name = $sformatf("%s variant %0d %s", rule_name(rule_e'(rule)), variant,
-                     short_run ? "one tCK short" : "at the minimum");
+    name = $sformatf(
+        "%s variant %0d %s",
+        rule_name(
+            rule_e'(rule)
+        ),
+        variant,
+        short_run ? "one tCK short" : "at the minimum"
+    );
     restart();
     snap();
     ddr.set_expect_errors(short_run);
@@ -642,17 +698,29 @@ module tb_ddr #(
       T_RCD: begin
         act(b, 0, 0, 10);
         if (variant == 0) rd(b + TRCD - s, 0, 0, 1);
-        else              wr(b + TRCD - s, 0, 0, 1, 1'b0, random_line());
+        else wr(b + TRCD - s, 0, 0, 1, 1'b0, random_line());
         last = b + TRCD;
       end
 
       T_RP: begin
         act(b, 0, 0, 10);
         case (variant)
-          0: begin pre(b + TRAS, 0, 0); act(b + TRAS + TRP - s, 0, 0, 11); last = b + TRAS + TRP; end
-          1: begin pre(b + TRAS, 0, 0); refpb(b + TRAS + TRP - s, 0, 0); last = b + TRAS + TRP; end
+          0: begin
+            pre(b + TRAS, 0, 0);
+            act(b + TRAS + TRP - s, 0, 0, 11);
+            last = b + TRAS + TRP;
+          end
+          1: begin
+            pre(b + TRAS, 0, 0);
+            refpb(b + TRAS + TRP - s, 0, 0);
+            last = b + TRAS + TRP;
+          end
           // Auto-precharge bound by tRAS
-          2: begin rd(b + TRCD, 0, 0, 2, 1'b1); act(b + TRAS + TRP - s, 0, 0, 11); last = b + TRAS + TRP; end
+          2: begin
+            rd(b + TRCD, 0, 0, 2, 1'b1);
+            act(b + TRAS + TRP - s, 0, 0, 11);
+            last = b + TRAS + TRP;
+          end
           // Auto-precharge bound by tWR
           3: begin
             wr(b + TRCD, 0, 0, 2, 1'b1, random_line());
@@ -671,7 +739,7 @@ module tb_ddr #(
       T_RAS: begin
         act(b, 0, 0, 10);
         if (variant == 0) pre(b + TRAS - s, 0, 0);
-        else              single(b + TRAS - s, CMD_PREAB);
+        else single(b + TRAS - s, CMD_PREAB);
         last = b + TRAS;
       end
 
@@ -688,7 +756,7 @@ module tb_ddr #(
         act(b, 0, 0, 10);
         rd(b + 40, 0, 0, 1);
         if (variant == 0) pre(b + 40 + TRTP - s, 0, 0);
-        else              single(b + 40 + TRTP - s, CMD_PREAB);
+        else single(b + 40 + TRTP - s, CMD_PREAB);
         last = b + 40 + TRTP;
       end
 
@@ -696,15 +764,24 @@ module tb_ddr #(
         act(b, 0, 0, 10);
         wr(b + TRCD, 0, 0, 1, 1'b0, random_line());
         if (variant == 0) pre(b + TRCD + TWR - s, 0, 0);
-        else              single(b + TRCD + TWR - s, CMD_PREAB);
+        else single(b + TRCD + TWR - s, CMD_PREAB);
         last = b + TRCD + TWR;
       end
 
       T_RRD: begin
         case (variant)
-          0: begin act(b, 0, 0, 10); act(b + TRRD - s, 1, 0, 10); end
-          1: begin act(b, 0, 0, 10); refpb(b + TRRD - s, 1, 0); end
-          default: begin refpb(b, 0, 1); act(b + TRRD - s, 1, 0, 10); end
+          0: begin
+            act(b, 0, 0, 10);
+            act(b + TRRD - s, 1, 0, 10);
+          end
+          1: begin
+            act(b, 0, 0, 10);
+            refpb(b + TRRD - s, 1, 0);
+          end
+          default: begin
+            refpb(b, 0, 1);
+            act(b + TRRD - s, 1, 0, 10);
+          end
         endcase
         last = b + TRRD;
       end
@@ -715,7 +792,7 @@ module tb_ddr #(
         act(b + 8, 2, 0, 10);
         act(b + 12, 3, 0, 10);
         if (variant == 0) act(b + TFAW - s, 0, 1, 10);
-        else              refpb(b + TFAW - s, 1, 1);
+        else refpb(b + TFAW - s, 1, 1);
         last = b + TFAW;
       end
 
@@ -735,7 +812,11 @@ module tb_ddr #(
       T_CCD_L: begin
         act(b, 0, 0, 10);
         case (variant)
-          0: begin rd(b + TRCD, 0, 0, 1); rd(b + TRCD + TCCD_L - s, 0, 0, 2); last = b + TRCD + TCCD_L; end
+          0: begin
+            rd(b + TRCD, 0, 0, 1);
+            rd(b + TRCD + TCCD_L - s, 0, 0, 2);
+            last = b + TRCD + TCCD_L;
+          end
           1: begin
             wr(b + TRCD, 0, 0, 1, 1'b0, random_line());
             wr(b + TRCD + TCCD_L - s, 0, 0, 2, 1'b0, random_line());
@@ -782,14 +863,14 @@ module tb_ddr #(
       T_RFCAB: begin
         single(b, CMD_REFAB);
         if (variant == 0) act(b + TRFCAB - s, 0, 0, 10);
-        else              single(b + TRFCAB - s, CMD_PDE);
+        else single(b + TRFCAB - s, CMD_PDE);
         last = b + TRFCAB;
       end
 
       T_RFCPB: begin
         refpb(b, 0, 0);
         if (variant == 0) act(b + TRFCPB - s, 0, 0, 10);
-        else              refpb(b + TRFCPB - s, 0, 0);
+        else refpb(b + TRFCPB - s, 0, 0);
         last = b + TRFCPB;
       end
 
@@ -814,7 +895,7 @@ module tb_ddr #(
         single(b, CMD_PDE);
         single(b + TCKE, CMD_PDX);
         if (variant == 0) act(b + TCKE + TXP - s, 0, 0, 10);
-        else              single(b + TCKE + TXP - s, CMD_REFAB);
+        else single(b + TCKE + TXP - s, CMD_REFAB);
         last = b + TCKE + TXP;
       end
 
@@ -822,7 +903,7 @@ module tb_ddr #(
         single(b, CMD_SRE);
         single(b + TSR, CMD_SRX);
         if (variant == 0) act(b + TSR + TXSR - s, 0, 0, 10);
-        else              refpb(b + TSR + TXSR - s, 2, 1);
+        else refpb(b + TSR + TXSR - s, 2, 1);
         last = b + TSR + TXSR;
       end
 
@@ -841,7 +922,7 @@ module tb_ddr #(
       T_MRW: begin
         mrw(b, 8'h01, 8'h34);
         if (variant == 0) act(b + TMRW - s, 0, 0, 10);
-        else              mrw(b + TMRW - s, 8'h02, 8'h1B);
+        else mrw(b + TMRW - s, 8'h02, 8'h1B);
         last = b + TMRW;
       end
 
@@ -879,8 +960,14 @@ module tb_ddr #(
 
       RULE_COLUMN_CLOSED: begin
         case (variant)
-          0: begin rd(b, 0, 0, 1); last = b; end
-          1: begin wr(b, 0, 0, 1, 1'b0, random_line()); last = b; end
+          0: begin
+            rd(b, 0, 0, 1);
+            last = b;
+          end
+          1: begin
+            wr(b, 0, 0, 1, 1'b0, random_line());
+            last = b;
+          end
           // After an explicit PRE
           2: begin
             act(b, 0, 0, 10);
@@ -941,10 +1028,24 @@ module tb_ddr #(
 
       RULE_POWER_STATE: begin
         case (variant)
-          0: begin single(b, CMD_PDE); act(b + 8, 0, 0, 10); last = b + 8; end
-          1: begin single(b, CMD_SRE); act(b + 20, 0, 0, 10); last = b + 20; end
-          2: begin single(b, CMD_PDX); last = b; end
-          default: begin single(b, CMD_SRX); last = b; end
+          0: begin
+            single(b, CMD_PDE);
+            act(b + 8, 0, 0, 10);
+            last = b + 8;
+          end
+          1: begin
+            single(b, CMD_SRE);
+            act(b + 20, 0, 0, 10);
+            last = b + 20;
+          end
+          2: begin
+            single(b, CMD_PDX);
+            last = b;
+          end
+          default: begin
+            single(b, CMD_SRX);
+            last = b;
+          end
         endcase
       end
 
@@ -960,8 +1061,15 @@ module tb_ddr #(
 
       RULE_WRITE_DATA: begin
         case (variant)
-          0: begin act(b, 0, 0, 10); wr(b + TRCD, 0, 0, 1, 1'b0, '0, '1, 1'b0); last = b + TRCD; end
-          1: begin beat(b / 2 + 2, random_line()); last = b + 4; end
+          0: begin
+            act(b, 0, 0, 10);
+            wr(b + TRCD, 0, 0, 1, 1'b0, '0, '1, 1'b0);
+            last = b + TRCD;
+          end
+          1: begin
+            beat(b / 2 + 2, random_line());
+            last = b + 4;
+          end
           // Data two cycles late: one missing beat and one stray
           default: begin
             act(b, 0, 0, 10);
@@ -1010,9 +1118,12 @@ module tb_ddr #(
     run_to(start + LAG_LIMIT * LAG_REFI + LAG_REFI / 2);
     expect_silent("eight missed tREFI intervals");
     for (int bank = 0; bank < NUM_BANKS; bank++) begin
-      check(ddr.max_debt[bank] == LAG_LIMIT,
-            $sformatf("bank %0d: max_debt %0d after eight intervals, expected %0d", bank,
-                      ddr.max_debt[bank], LAG_LIMIT));
+      check(ddr.max_debt[bank] == LAG_LIMIT, $sformatf(
+            "bank %0d: max_debt %0d after eight intervals, expected %0d",
+            bank,
+            ddr.max_debt[bank],
+            LAG_LIMIT
+            ));
     end
 
     // The ninth is a missed deadline for every bank
@@ -1021,9 +1132,12 @@ module tb_ddr #(
     expect_rule("ninth missed tREFI interval", RULE_REFRESH_LAG, NUM_BANKS);
     planted += NUM_BANKS;
     for (int bank = 0; bank < NUM_BANKS; bank++) begin
-      check(ddr.max_debt[bank] == LAG_LIMIT + 1,
-            $sformatf("bank %0d: max_debt %0d after nine intervals, expected %0d", bank,
-                      ddr.max_debt[bank], LAG_LIMIT + 1));
+      check(ddr.max_debt[bank] == LAG_LIMIT + 1, $sformatf(
+            "bank %0d: max_debt %0d after nine intervals, expected %0d",
+            bank,
+            ddr.max_debt[bank],
+            LAG_LIMIT + 1
+            ));
     end
 
     // Pay back the nine, then four beyond the floor
@@ -1051,11 +1165,15 @@ module tb_ddr #(
   // ==========================================================================
   function automatic void expect_debt(string name, int value, longint internal);
     for (int bank = 0; bank < NUM_BANKS; bank++) begin
-      check(ddr.debt[bank] == value,
-            $sformatf("%s: bank %0d owes %0d, expected %0d", name, bank, ddr.debt[bank], value));
-      check(ddr.self_refresh_count[bank] == internal,
-            $sformatf("%s: bank %0d has %0d refreshes of its own, expected %0d", name, bank,
-                      ddr.self_refresh_count[bank], internal));
+      check(ddr.debt[bank] == value, $sformatf(
+            "%s: bank %0d owes %0d, expected %0d", name, bank, ddr.debt[bank], value));
+      check(ddr.self_refresh_count[bank] == internal, $sformatf(
+            "%s: bank %0d has %0d refreshes of its own, expected %0d",
+            name,
+            bank,
+            ddr.self_refresh_count[bank],
+            internal
+            ));
     end
   endfunction
 
@@ -1099,8 +1217,8 @@ module tb_ddr #(
     run_to(start + 19050);
     expect_debt("stay of twelve tREFI", 4, 15);
     for (int bank = 0; bank < NUM_BANKS; bank++) begin
-      check(ddr.max_debt[bank] == 4,
-            $sformatf("stay of twelve tREFI: bank %0d max_debt %0d, expected 4", bank, ddr.max_debt[bank]));
+      check(ddr.max_debt[bank] == 4, $sformatf(
+            "stay of twelve tREFI: bank %0d max_debt %0d, expected 4", bank, ddr.max_debt[bank]));
     end
     run_to(start + 23500);
     expect_debt("four short stays over boundaries", LAG_LIMIT, 15);
@@ -1120,12 +1238,12 @@ module tb_ddr #(
   // Reset in traffic
   // ==========================================================================
   task automatic reset_case();
-    longint            t;
-    logic [LINE_W-1:0] old_first;
-    logic [LINE_W-1:0] old_second;
-    logic [LINE_W-1:0] fresh;
-    logic [LINE_W-1:0] lost;
-    int                tag;
+    longint              t;
+    logic   [LINE_W-1:0] old_first;
+    logic   [LINE_W-1:0] old_second;
+    logic   [LINE_W-1:0] fresh;
+    logic   [LINE_W-1:0] lost;
+    int                  tag;
 
     $display("-- reset in traffic");
     restart();
@@ -1136,7 +1254,7 @@ module tb_ddr #(
     fresh      = random_line();
 
     // Writes, then reads still in flight when reset falls
-    t = base();
+    t          = base();
     act(t, 0, 0, 17'h00123);
     act(t + TRRD, 1, 0, 17'h00123);
     wr(t + TRCD, 0, 0, 5, 1'b0, old_first);
@@ -1161,7 +1279,8 @@ module tb_ddr #(
     check(returned.exists(tag), "read after reset: no return");
     check(returned.exists(tag) && returned[tag] !== old_second,
           "read after reset returns the data written before it");
-    check(ddr.peek(0, 0, 17'h00123, 6) !== old_second, "peek after reset shows the data written before it");
+    check(ddr.peek(0, 0, 17'h00123, 6) !== old_second,
+          "peek after reset shows the data written before it");
     check(returns.size() == 0, "reset case: read returns outstanding");
     expect_silent("reset with reads in flight, ACT in the first cycle");
 
@@ -1219,8 +1338,8 @@ module tb_ddr #(
 
     // Summary
     check(timing_cases == 88, $sformatf("%0d timing runs, expected 88", timing_cases));
-    check(ddr.error_count == planted,
-          $sformatf("model counted %0d violations, %0d planted", ddr.error_count, planted));
+    check(ddr.error_count == planted, $sformatf(
+          "model counted %0d violations, %0d planted", ddr.error_count, planted));
     check(returns_checked > 0, "no read return was checked");
     $display("summary: %0d cases, %0d checks, %0d read returns, %0d planted violations, %0d errors",
              cases, checks, returns_checked, planted, errors);

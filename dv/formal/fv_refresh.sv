@@ -15,19 +15,19 @@ module fv_refresh
     parameter int FALLBACK_MAX = 31,
     parameter bit POWER        = 1'b0
 ) (
-    input logic                 i_clk,
-    input logic                 i_rst_n,
-    input ref_cfg_t             i_cfg,
-    input logic                 i_init_done,
-    input logic [NUM_BANKS-1:0] i_rd_pending,
-    input logic [NUM_BANKS-1:0] i_wr_pending,
-    input logic                 i_drain,
-    input logic [NUM_BANKS-1:0] i_bank_busy,
-    input logic                 i_cmd_valid,
-    input phy_cmd_t             i_cmd,
-    input logic [NUM_BANKS-1:0] i_rdy_refpb,
-    input logic                 i_rdy_refab,
-    input logic                 i_ref_grant
+    input logic                     i_clk,
+    input logic                     i_rst_n,
+    input ref_cfg_t                 i_cfg,
+    input logic                     i_init_done,
+    input logic     [NUM_BANKS-1:0] i_rd_pending,
+    input logic     [NUM_BANKS-1:0] i_wr_pending,
+    input logic                     i_drain,
+    input logic     [NUM_BANKS-1:0] i_bank_busy,
+    input logic                     i_cmd_valid,
+    input phy_cmd_t                 i_cmd,
+    input logic     [NUM_BANKS-1:0] i_rdy_refpb,
+    input logic                     i_rdy_refab,
+    input logic                     i_ref_grant
 );
 
   localparam int BANK_IDX_W = $clog2(NUM_BANKS);
@@ -41,11 +41,11 @@ module fv_refresh
   // ==========================================================================
   // Fields and banks that the proof holds constant are tied here, so that
   // the logic behind them drops out of the model.
-  ref_cfg_t             cfg;
-  logic [   REFI_W-1:0] trefi;
-  logic [NUM_BANKS-1:0] rd_pending;
-  logic [NUM_BANKS-1:0] wr_pending;
-  logic [NUM_BANKS-1:0] bank_busy;
+  ref_cfg_t                 cfg;
+  logic     [   REFI_W-1:0] trefi;
+  logic     [NUM_BANKS-1:0] rd_pending;
+  logic     [NUM_BANKS-1:0] wr_pending;
+  logic     [NUM_BANKS-1:0] bank_busy;
 
   always_comb begin
     cfg            = i_cfg;
@@ -59,17 +59,17 @@ module fv_refresh
     bank_busy      = i_bank_busy;
   end
 
-  logic                              ref_valid;
-  phy_cmd_t                          ref_cmd;
-  logic                              ref_forced;
-  logic     [NUM_BANKS-1:0]          act_block;
-  logic     [NUM_BANKS-1:0]          bank_force;
-  logic                              ev_postponed;
-  logic                              ev_forced;
-  logic                              ev_lag;
+  logic                                 ref_valid;
+  phy_cmd_t                             ref_cmd;
+  logic                                 ref_forced;
+  logic     [NUM_BANKS-1:0]             act_block;
+  logic     [NUM_BANKS-1:0]             bank_force;
+  logic                                 ev_postponed;
+  logic                                 ev_forced;
+  logic                                 ev_lag;
   logic     [NUM_BANKS-1:0][OWED_W-1:0] owed;
-  logic     [          1:0]          issue_valid;
-  phy_cmd_t [          1:0]          issue;
+  logic     [          1:0]             issue_valid;
+  phy_cmd_t [          1:0]             issue;
 
   evn_refresh #(
       .NUM_BANKS(NUM_BANKS)
@@ -158,30 +158,30 @@ module fv_refresh
   // ==========================================================================
   // Bank model
   // ==========================================================================
-  logic [NUM_BANKS-1:0]            open_r;
-  logic [NUM_BANKS-1:0]            block_r;
-  logic [NUM_BANKS-1:0]            force_r;
-  logic [NUM_BANKS-1:0]            busy_r;
-  logic [NUM_BANKS-1:0][WAIT_W-1:0] busy_age_r;
-  logic [NUM_BANKS-1:0][WAIT_W-1:0] refpb_wait_r;
-  logic [   WAIT_W-1:0]            refab_wait_r;
-  logic [   WAIT_W-1:0]            grant_wait_r;
-  logic [BANK_IDX_W-1:0]           cmd_bank;
-  logic [BANK_IDX_W-1:0]           ref_bank;
-  logic                            ref_all;
-  logic [NUM_BANKS-1:0]            open_nxt;
-  logic                            down_r;
-  logic                            self_r;
-  logic [   WAIT_W-1:0]            exit_wait_r;
-  logic                            power_cmd;
-  logic                            exit_offer;
+  logic [ NUM_BANKS-1:0]             open_r;
+  logic [ NUM_BANKS-1:0]             block_r;
+  logic [ NUM_BANKS-1:0]             force_r;
+  logic [ NUM_BANKS-1:0]             busy_r;
+  logic [ NUM_BANKS-1:0][WAIT_W-1:0] busy_age_r;
+  logic [ NUM_BANKS-1:0][WAIT_W-1:0] refpb_wait_r;
+  logic [    WAIT_W-1:0]             refab_wait_r;
+  logic [    WAIT_W-1:0]             grant_wait_r;
+  logic [BANK_IDX_W-1:0]             cmd_bank;
+  logic [BANK_IDX_W-1:0]             ref_bank;
+  logic                              ref_all;
+  logic [ NUM_BANKS-1:0]             open_nxt;
+  logic                              down_r;
+  logic                              self_r;
+  logic [    WAIT_W-1:0]             exit_wait_r;
+  logic                              power_cmd;
+  logic                              exit_offer;
 
-  assign power_cmd  = i_ref_grant && ref_cmd.cmd inside {CMD_PDE, CMD_PDX, CMD_SRE, CMD_SRX};
+  assign power_cmd = i_ref_grant && ref_cmd.cmd inside {CMD_PDE, CMD_PDX, CMD_SRE, CMD_SRX};
   assign exit_offer = ref_valid && ref_cmd.cmd inside {CMD_PDX, CMD_SRX};
 
   assign cmd_bank = BANK_IDX_W'({i_cmd.bg, i_cmd.ba[BA_USED_W-1:0]});
   assign ref_bank = BANK_IDX_W'({ref_cmd.bg, ref_cmd.ba[BA_USED_W-1:0]});
-  assign ref_all  = ref_cmd.cmd inside {CMD_PREAB, CMD_REFAB};
+  assign ref_all = ref_cmd.cmd inside {CMD_PREAB, CMD_REFAB};
 
   // slot 0 carries the scheduler, slot 1 the granted refresh command
   always_comb begin
@@ -234,10 +234,10 @@ module fv_refresh
         endcase
       end
       exit_wait_r <= (exit_offer && !i_ref_grant) ? exit_wait_r + 1'b1 : '0;
-      open_r  <= open_nxt;
+      open_r <= open_nxt;
       block_r <= act_block;
       force_r <= bank_force;
-      busy_r  <= bank_busy;
+      busy_r <= bank_busy;
       for (int b = 0; b < NUM_BANKS; b++) begin
         busy_age_r[b]   <= bank_busy[b] ? busy_age_r[b] + 1'b1 : '0;
         refpb_wait_r[b] <= i_rdy_refpb[b] ? '0 : refpb_wait_r[b] + 1'b1;
@@ -391,8 +391,7 @@ module fv_refresh
     cp_down_exit :
     cover property (@(posedge i_clk) i_rst_n && i_ref_grant && ref_cmd.cmd == CMD_PDX);
     cp_self_owed :
-    cover property (@(posedge i_clk) i_rst_n && i_ref_grant && ref_cmd.cmd == CMD_SRE
-                    && owed_any);
+    cover property (@(posedge i_clk) i_rst_n && i_ref_grant && ref_cmd.cmd == CMD_SRE && owed_any);
     cp_self_exit :
     cover property (@(posedge i_clk) i_rst_n && i_ref_grant && ref_cmd.cmd == CMD_SRX);
   end

@@ -8,26 +8,26 @@ module fv_refresh_sva
     parameter int NUM_BANKS   = 16,
     parameter int FORCE_BOUND = 512
 ) (
-    input logic                                   i_clk,
-    input logic                                   i_rst_n,
-    input ref_cfg_t                               i_cfg,
-    input logic            [       REFI_W-1:0]    i_trefi,
-    input logic                                   i_init_done,
-    input logic                                   o_ref_valid,
-    input phy_cmd_t                               o_ref,
-    input logic                                   o_ref_forced,
-    input logic                                   i_ref_grant,
-    input logic                                   o_ev_lag,
-    input logic            [    NUM_BANKS-1:0][OWED_W-1:0] o_owed,
-    input logic            [              2:0]    i_state,
-    input logic            [              2:0]    i_kind,
-    input logic            [              1:0]    i_settle,
-    input logic                                   i_closing,
-    input logic                                   i_all,
-    input logic            [    NUM_BANKS-1:0]    i_forced,
-    input logic                                   i_self,
-    input logic                                   i_ledger_run,
-    input logic signed     [       REFI_W+1:0]    i_due
+    input logic                                    i_clk,
+    input logic                                    i_rst_n,
+    input ref_cfg_t                                i_cfg,
+    input logic        [   REFI_W-1:0]             i_trefi,
+    input logic                                    i_init_done,
+    input logic                                    o_ref_valid,
+    input phy_cmd_t                                o_ref,
+    input logic                                    o_ref_forced,
+    input logic                                    i_ref_grant,
+    input logic                                    o_ev_lag,
+    input logic        [NUM_BANKS-1:0][OWED_W-1:0] o_owed,
+    input logic        [          2:0]             i_state,
+    input logic        [          2:0]             i_kind,
+    input logic        [          1:0]             i_settle,
+    input logic                                    i_closing,
+    input logic                                    i_all,
+    input logic        [NUM_BANKS-1:0]             i_forced,
+    input logic                                    i_self,
+    input logic                                    i_ledger_run,
+    input logic signed [   REFI_W+1:0]             i_due
 );
 
   localparam int LEVEL_W = OWED_W + 2;
@@ -49,14 +49,14 @@ module fv_refresh_sva
   // ==========================================================================
   // A postpone limit of zero still lets one refresh be owed before it is
   // forced, as in the ledger.
-  level_t               force_level;
-  level_t               floor_level;
-  level_t               enter_level;
-  logic                 run;
-  logic [NUM_BANKS-1:0] over;
-  logic [NUM_BANKS-1:0] at_limit;
+  level_t                 force_level;
+  level_t                 floor_level;
+  level_t                 enter_level;
+  logic                   run;
+  logic   [NUM_BANKS-1:0] over;
+  logic   [NUM_BANKS-1:0] at_limit;
 
-  assign run         = i_init_done && i_cfg.enable;
+  assign run = i_init_done && i_cfg.enable;
   assign force_level = (i_cfg.postpone_limit == '0) ? level_t'(1)
                        : level_t'({1'b0, i_cfg.postpone_limit});
   assign floor_level = -level_t'({1'b0, i_cfg.pullin_limit});
@@ -98,12 +98,12 @@ module fv_refresh_sva
   // The state invariants hold from a ledger start for as long as the mode,
   // the limits and tREFI stay as they were at the start. A change while
   // refresh runs leaves them unchecked until the next start.
-  logic     run_r;
-  logic     steady_r;
-  logic     same;
-  logic     steady;
-  ref_cfg_t cfg_r;
-  logic [REFI_W-1:0] trefi_r;
+  logic                  run_r;
+  logic                  steady_r;
+  logic                  same;
+  logic                  steady;
+  ref_cfg_t              cfg_r;
+  logic     [REFI_W-1:0] trefi_r;
 
   assign same = i_cfg.mode == cfg_r.mode && i_cfg.postpone_limit == cfg_r.postpone_limit
                 && i_cfg.pullin_limit == cfg_r.pullin_limit && i_trefi == trefi_r;
@@ -136,8 +136,7 @@ module fv_refresh_sva
                   && !(i_state == STATE_CLOSE && i_closing);
 
     timer_ok = i_ledger_run && i_due >= 0 && i_due <= due_t'(i_trefi);
-    if (i_cfg.mode != REF_ALL_BANK
-        && i_due > due_t'(i_trefi >> BANK_IDX_W) + due_t'(1)) begin
+    if (i_cfg.mode != REF_ALL_BANK && i_due > due_t'(i_trefi >> BANK_IDX_W) + due_t'(1)) begin
       timer_ok = 1'b0;
     end
 
@@ -145,7 +144,7 @@ module fv_refresh_sva
                     && !i_all);
 
     ledger_ok = 1'b1;
-    idle_ok   = 1'b1;
+    idle_ok = 1'b1;
     for (int b = 0; b < NUM_BANKS; b++) begin
       if (i_forced[b] && level_t'(owed_t'(o_owed[b])) < force_level - level_t'(1)) begin
         ledger_ok = 1'b0;

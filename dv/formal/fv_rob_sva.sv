@@ -69,7 +69,7 @@ module fv_rob_sva
   } lane_t;
 
   function automatic token_t make_token(input order_t ord);
-    token_t                  token;
+    token_t                    token;
     logic   [LANE_COUNT_W-1:0] total;
     total = LANE_COUNT_W'(ord.count0);
     if (ord.pieces == 2'd2) begin
@@ -112,17 +112,17 @@ module fv_rob_sva
   // ==========================================================================
   // Token shadow
   // ==========================================================================
-  token_t [TOKENS-1:0]       token_mem_r;
-  logic   [       TOK_W:0]   token_wr_r;
-  logic   [       TOK_W:0]   token_rd_r;
+  token_t [      TOKENS-1:0] token_mem_r;
+  logic   [         TOK_W:0] token_wr_r;
+  logic   [         TOK_W:0] token_rd_r;
   logic   [LANE_COUNT_W-1:0] lane_index_r;
-  logic   [       TOK_W:0]   token_rd_nxt;
+  logic   [         TOK_W:0] token_rd_nxt;
   logic   [LANE_COUNT_W-1:0] lane_index_nxt;
-  logic   [           1:0]   push_count;
-  order_t [           1:0]   push_ord;
-  lane_t  [     LANES-1:0]   expect_lane;
-  logic   [     LANES-1:0]   expect_known;
-  logic   [     LANES-1:0]   take;
+  logic   [             1:0] push_count;
+  order_t [             1:0] push_ord;
+  lane_t  [       LANES-1:0] expect_lane;
+  logic   [       LANES-1:0] expect_known;
+  logic   [       LANES-1:0] take;
 
   always_comb begin
     push_count  = 2'(i_ord_valid[0]) + 2'(i_ord_valid[1]);
@@ -133,7 +133,7 @@ module fv_rob_sva
 
   // expected lanes at the release port, walked across token boundaries
   always_comb begin
-    logic   [       TOK_W:0]   slot_ptr;
+    logic   [         TOK_W:0] slot_ptr;
     logic   [LANE_COUNT_W-1:0] index;
     token_t                    token;
     lane_t                     lane;
@@ -204,15 +204,15 @@ module fv_rob_sva
   // A line is reserved when its order entry is pushed, written by a return
   // and freed by the line credit. Credits free lines in allocation order, so
   // the data of each freed line is queued for the lane that releases it.
-  logic [NUM_CHANNELS-1:0][PART_LINES-1:0]               reserved_r;
-  logic [NUM_CHANNELS-1:0][PART_LINES-1:0]               written_r;
-  logic [NUM_CHANNELS-1:0][PART_LINES-1:0][CHECK_W-1:0]  line_data_r;
-  logic [NUM_CHANNELS-1:0][    PART_W-1:0]               free_ptr_r;
-  logic [NUM_CHANNELS-1:0][PART_LINES-1:0]               reserve_now;
-  logic [NUM_CHANNELS-1:0][PART_LINES-1:0]               free_now;
-  logic [NUM_CHANNELS-1:0]                               reserve_clash;
-  logic [NUM_CHANNELS-1:0]                               free_bad;
-  logic [NUM_CHANNELS-1:0]                               write_bad;
+  logic [NUM_CHANNELS-1:0][PART_LINES-1:0]              reserved_r;
+  logic [NUM_CHANNELS-1:0][PART_LINES-1:0]              written_r;
+  logic [NUM_CHANNELS-1:0][PART_LINES-1:0][CHECK_W-1:0] line_data_r;
+  logic [NUM_CHANNELS-1:0][    PART_W-1:0]              free_ptr_r;
+  logic [NUM_CHANNELS-1:0][PART_LINES-1:0]              reserve_now;
+  logic [NUM_CHANNELS-1:0][PART_LINES-1:0]              free_now;
+  logic [NUM_CHANNELS-1:0]                              reserve_clash;
+  logic [NUM_CHANNELS-1:0]                              free_bad;
+  logic [NUM_CHANNELS-1:0]                              write_bad;
 
   always_comb begin
     reserve_now   = '0;
@@ -290,7 +290,7 @@ module fv_rob_sva
   // ==========================================================================
   // Freed-line data queues
   // ==========================================================================
-  logic [NUM_CHANNELS-1:0][CHECK_W-1:0] data_mem_r    [DATA_DEPTH];
+  logic [NUM_CHANNELS-1:0][CHECK_W-1:0] data_mem_r  [DATA_DEPTH];
   logic [NUM_CHANNELS-1:0][   DATA_W:0] data_wr_r;
   logic [NUM_CHANNELS-1:0][   DATA_W:0] data_rd_r;
   logic [NUM_CHANNELS-1:0][   DATA_W:0] data_rd_nxt;
@@ -303,8 +303,8 @@ module fv_rob_sva
     ptr         = data_rd_r;
     data_rd_nxt = data_rd_r;
     data_bad    = '0;
-    lane_bad   = '0;
-    data_short = '0;
+    lane_bad    = '0;
+    data_short  = '0;
     for (int j = 0; j < LANES; j++) begin
       if (o_rel_valid[j]) begin
         if (!expect_known[j]
@@ -388,8 +388,7 @@ module fv_rob_sva
   logic                             held;
 
   assign all_written = (reserved_r & ~written_r) == '0;
-  assign held        = (token_rd_r != token_wr_r) && all_written && i_rel_ready
-                       && (o_rel_valid == '0);
+  assign held = (token_rd_r != token_wr_r) && all_written && i_rel_ready && (o_rel_valid == '0);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || !held) begin

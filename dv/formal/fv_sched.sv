@@ -5,38 +5,38 @@
 module fv_sched
   import evn_pkg::*;
 #(
-    parameter int NUM_BANKS  = 2,
-    parameter int TRAFFIC    = 2,
-    parameter int RQ_DEPTH   = 4,
-    parameter int WQ_DEPTH   = 4,
-    parameter int CAP_MIN    = 0,
-    parameter int CAP_MAX    = 4,
-    parameter int COUNT_MAX  = 2,
+    parameter int NUM_BANKS = 2,
+    parameter int TRAFFIC = 2,
+    parameter int RQ_DEPTH = 4,
+    parameter int WQ_DEPTH = 4,
+    parameter int CAP_MIN = 0,
+    parameter int CAP_MAX = 4,
+    parameter int COUNT_MAX = 2,
     parameter int READY_WAIT = 2,
     parameter int OPEN_BOUND = 16,
     parameter int SHUT_BOUND = 12,
-    parameter int HIT_BOUND  = 20,
-    parameter int RUN_BOUND  = 8,
+    parameter int HIT_BOUND = 20,
+    parameter int RUN_BOUND = 8,
     parameter int CAP_BOUND  = (RQ_DEPTH + WQ_DEPTH)
                                * (4 + OPEN_BOUND + SHUT_BOUND + HIT_BOUND + RUN_BOUND) + 2,
-    parameter int TAGS       = 16,
+    parameter int TAGS = 16,
     parameter bit [3:0] CHECKS = 4'b1111
 ) (
-    input logic                  i_clk,
-    input logic                  i_rst_n,
-    input sched_cfg_t            i_cfg,
-    input logic                  i_rd_valid,
-    input rd_piece_t             i_rd,
-    input logic                  i_wr_valid,
-    input wr_burst_t             i_wr,
-    input logic                  i_fence_wait,
-    input logic                  i_row_deny,
-    input logic [NUM_BANKS-1:0]  i_rdy_act,
-    input logic [NUM_BANKS-1:0]  i_rdy_pre,
-    input logic [NUM_BANKS-1:0]  i_rdy_rd,
-    input logic [NUM_BANKS-1:0]  i_rdy_wr,
-    input logic [ROB_LINE_W-1:0] i_track_tag,
-    input logic [7:0]            i_track_data
+    input logic                        i_clk,
+    input logic                        i_rst_n,
+    input sched_cfg_t                  i_cfg,
+    input logic                        i_rd_valid,
+    input rd_piece_t                   i_rd,
+    input logic                        i_wr_valid,
+    input wr_burst_t                   i_wr,
+    input logic                        i_fence_wait,
+    input logic                        i_row_deny,
+    input logic       [ NUM_BANKS-1:0] i_rdy_act,
+    input logic       [ NUM_BANKS-1:0] i_rdy_pre,
+    input logic       [ NUM_BANKS-1:0] i_rdy_rd,
+    input logic       [ NUM_BANKS-1:0] i_rdy_wr,
+    input logic       [ROB_LINE_W-1:0] i_track_tag,
+    input logic       [           7:0] i_track_data
 );
 
   localparam int WAIT_W = 4;
@@ -48,65 +48,65 @@ module fv_sched
   // ==========================================================================
   // Unit under proof
   // ==========================================================================
-  logic                         rd_credit;
-  logic                         wr_credit;
-  logic                         col_valid;
-  phy_cmd_t                     col;
-  logic                         col_grant;
-  logic                         row_valid;
-  phy_cmd_t                     row;
-  logic                         row_grant;
-  logic     [     LINE_W-1:0]   wr_data;
-  logic     [ LINE_BYTES-1:0]   wr_mask;
-  logic     [            1:0]   issue_valid;
-  phy_cmd_t [            1:0]   issue;
-  logic     [  NUM_BANKS-1:0]   bank_busy;
-  logic     [  NUM_BANKS-1:0]   rd_pending;
-  logic     [  NUM_BANKS-1:0]   wr_pending;
-  logic                         drain;
-  sched_cfg_t                   cfg;
-  rd_piece_t                    rd;
-  wr_burst_t                    wr;
-  logic     [  NUM_BANKS-1:0]   rdy_act;
-  logic     [  NUM_BANKS-1:0]   rdy_pre;
-  logic     [  NUM_BANKS-1:0]   rdy_rd;
-  logic     [  NUM_BANKS-1:0]   rdy_wr;
+  logic                        rd_credit;
+  logic                        wr_credit;
+  logic                        col_valid;
+  phy_cmd_t                    col;
+  logic                        col_grant;
+  logic                        row_valid;
+  phy_cmd_t                    row;
+  logic                        row_grant;
+  logic       [    LINE_W-1:0] wr_data;
+  logic       [LINE_BYTES-1:0] wr_mask;
+  logic       [           1:0] issue_valid;
+  phy_cmd_t   [           1:0] issue;
+  logic       [ NUM_BANKS-1:0] bank_busy;
+  logic       [ NUM_BANKS-1:0] rd_pending;
+  logic       [ NUM_BANKS-1:0] wr_pending;
+  logic                        drain;
+  sched_cfg_t                  cfg;
+  rd_piece_t                   rd;
+  wr_burst_t                   wr;
+  logic       [ NUM_BANKS-1:0] rdy_act;
+  logic       [ NUM_BANKS-1:0] rdy_pre;
+  logic       [ NUM_BANKS-1:0] rdy_rd;
+  logic       [ NUM_BANKS-1:0] rdy_wr;
 
   evn_sched #(
       .NUM_BANKS(NUM_BANKS),
       .RQ_DEPTH (RQ_DEPTH),
       .WQ_DEPTH (WQ_DEPTH)
   ) u_sched (
-      .i_clk       (i_clk),
-      .i_rst_n     (i_rst_n),
-      .i_cfg       (cfg),
-      .i_rd_valid  (i_rd_valid),
-      .i_rd        (rd),
-      .o_rd_credit (rd_credit),
-      .i_wr_valid  (i_wr_valid),
-      .i_wr        (wr),
-      .o_wr_credit (wr_credit),
-      .i_fence_wait(i_fence_wait),
-      .o_col_valid (col_valid),
-      .o_col       (col),
-      .i_col_grant (col_grant),
-      .o_row_valid (row_valid),
-      .o_row       (row),
-      .i_row_grant (row_grant),
-      .o_wr_data   (wr_data),
-      .o_wr_mask   (wr_mask),
-      .i_rdy_act   (rdy_act),
-      .i_rdy_pre   (rdy_pre),
-      .i_rdy_rd    (rdy_rd),
-      .i_rdy_wr    (rdy_wr),
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_cfg        (cfg),
+      .i_rd_valid   (i_rd_valid),
+      .i_rd         (rd),
+      .o_rd_credit  (rd_credit),
+      .i_wr_valid   (i_wr_valid),
+      .i_wr         (wr),
+      .o_wr_credit  (wr_credit),
+      .i_fence_wait (i_fence_wait),
+      .o_col_valid  (col_valid),
+      .o_col        (col),
+      .i_col_grant  (col_grant),
+      .o_row_valid  (row_valid),
+      .o_row        (row),
+      .i_row_grant  (row_grant),
+      .o_wr_data    (wr_data),
+      .o_wr_mask    (wr_mask),
+      .i_rdy_act    (rdy_act),
+      .i_rdy_pre    (rdy_pre),
+      .i_rdy_rd     (rdy_rd),
+      .i_rdy_wr     (rdy_wr),
       .i_issue_valid(issue_valid),
-      .i_issue     (issue),
-      .i_act_block ('0),
-      .i_bank_force('0),
-      .o_bank_busy (bank_busy),
-      .o_rd_pending(rd_pending),
-      .o_wr_pending(wr_pending),
-      .o_drain     (drain)
+      .i_issue      (issue),
+      .i_act_block  ('0),
+      .i_bank_force ('0),
+      .o_bank_busy  (bank_busy),
+      .o_rd_pending (rd_pending),
+      .o_wr_pending (wr_pending),
+      .o_drain      (drain)
   );
 
   fv_sched_sva #(
@@ -123,55 +123,55 @@ module fv_sched
       .CAP_MAX    (CAP_MAX),
       .CHECKS     (CHECKS)
   ) u_check (
-      .i_clk       (i_clk),
-      .i_rst_n     (i_rst_n),
-      .i_cfg       (cfg),
-      .i_rd_valid  (i_rd_valid),
-      .i_rd        (rd),
-      .i_wr_valid  (i_wr_valid),
-      .i_wr        (wr),
-      .i_issue_valid(issue_valid),
-      .i_issue     (issue),
-      .o_col_valid (col_valid),
-      .o_col       (col),
-      .i_col_grant (col_grant),
-      .o_wr_data   (wr_data),
-      .i_track_tag (i_track_tag),
-      .i_track_data(i_track_data),
-      .o_row_valid (row_valid),
-      .o_row       (row),
-      .i_row_grant (row_grant),
-      .i_act_block ('0),
-      .i_rq_push_idx(u_sched.u_rdq.alloc_idx),
-      .i_wq_push_idx(u_sched.wq_push_idx),
-      .i_wq_issue  (u_sched.wr_issue),
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_cfg         (cfg),
+      .i_rd_valid    (i_rd_valid),
+      .i_rd          (rd),
+      .i_wr_valid    (i_wr_valid),
+      .i_wr          (wr),
+      .i_issue_valid (issue_valid),
+      .i_issue       (issue),
+      .o_col_valid   (col_valid),
+      .o_col         (col),
+      .i_col_grant   (col_grant),
+      .o_wr_data     (wr_data),
+      .i_track_tag   (i_track_tag),
+      .i_track_data  (i_track_data),
+      .o_row_valid   (row_valid),
+      .o_row         (row),
+      .i_row_grant   (row_grant),
+      .i_act_block   ('0),
+      .i_rq_push_idx (u_sched.u_rdq.alloc_idx),
+      .i_wq_push_idx (u_sched.wq_push_idx),
+      .i_wq_issue    (u_sched.wr_issue),
       .i_wq_issue_idx(u_sched.wr_read_idx),
-      .i_bank_force('0),
-      .i_open      (u_sched.open),
-      .i_open_row  (u_sched.u_bank.row_r),
-      .i_conflict  (u_sched.conflict_r),
-      .i_rq_count  (u_sched.rq_count),
-      .i_rq_valid  (u_sched.rq_valid),
-      .i_rq_bank   (u_sched.rq_bank),
-      .i_rq_row    (u_sched.rq_row),
-      .i_rq_age    (u_sched.rq_age),
-      .i_rq_tag    (u_sched.u_rdq.tag_r),
-      .i_rq_left   (u_sched.u_rdq.left_r),
-      .i_rq_started(u_sched.rq_started),
-      .i_rq_over   (u_sched.u_rdq.over_r),
-      .i_rq_hit    (u_sched.u_rdq.hit_r),
-      .i_rq_dep    (u_sched.u_rdq.dep_r),
-      .i_rq_elder  (u_sched.u_rdq.elder),
-      .i_wq_count  (u_sched.wq_count),
-      .i_wq_valid  (u_sched.wq_valid),
-      .i_wq_bank   (u_sched.wq_bank),
-      .i_wq_row    (u_sched.wq_row),
-      .i_wq_age    (u_sched.u_wrq.age_r),
-      .i_wq_over   (u_sched.u_wrq.over_r),
-      .i_wq_hit    (u_sched.u_wrq.hit_r),
-      .i_wq_dep    (u_sched.u_wrq.dep_r),
-      .i_wq_elder  (u_sched.u_wrq.elder),
-      .i_stalled   (~|(rdy_act | rdy_pre | rdy_rd | rdy_wr))
+      .i_bank_force  ('0),
+      .i_open        (u_sched.open),
+      .i_open_row    (u_sched.u_bank.row_r),
+      .i_conflict    (u_sched.conflict_r),
+      .i_rq_count    (u_sched.rq_count),
+      .i_rq_valid    (u_sched.rq_valid),
+      .i_rq_bank     (u_sched.rq_bank),
+      .i_rq_row      (u_sched.rq_row),
+      .i_rq_age      (u_sched.rq_age),
+      .i_rq_tag      (u_sched.u_rdq.tag_r),
+      .i_rq_left     (u_sched.u_rdq.left_r),
+      .i_rq_started  (u_sched.rq_started),
+      .i_rq_over     (u_sched.u_rdq.over_r),
+      .i_rq_hit      (u_sched.u_rdq.hit_r),
+      .i_rq_dep      (u_sched.u_rdq.dep_r),
+      .i_rq_elder    (u_sched.u_rdq.elder),
+      .i_wq_count    (u_sched.wq_count),
+      .i_wq_valid    (u_sched.wq_valid),
+      .i_wq_bank     (u_sched.wq_bank),
+      .i_wq_row      (u_sched.wq_row),
+      .i_wq_age      (u_sched.u_wrq.age_r),
+      .i_wq_over     (u_sched.u_wrq.over_r),
+      .i_wq_hit      (u_sched.u_wrq.hit_r),
+      .i_wq_dep      (u_sched.u_wrq.dep_r),
+      .i_wq_elder    (u_sched.u_wrq.elder),
+      .i_stalled     (~|(rdy_act | rdy_pre | rdy_rd | rdy_wr))
   );
 
   // ==========================================================================
@@ -196,10 +196,10 @@ module fv_sched
   // ==========================================================================
   // Fields that the proof holds constant are tied here rather than assumed,
   // so that the logic behind them drops out of the model.
-  logic                  started_r = 1'b0;
-  sched_cfg_t            cfg_r;
-  logic [ROB_LINE_W-1:0] track_tag_r;
-  logic [           7:0] track_data_r;
+  logic                        started_r = 1'b0;
+  sched_cfg_t                  cfg_r;
+  logic       [ROB_LINE_W-1:0] track_tag_r;
+  logic       [           7:0] track_data_r;
 
   always_ff @(posedge i_clk) begin
     started_r    <= 1'b1;
@@ -235,8 +235,8 @@ module fv_sched
   // Credits as the senders hold them. Read tags step by two per piece and
   // write data by one per burst, so the tracked request is unique. Traffic
   // goes to banks 0 and 1 (bank group 0) and to rows 0 and 1.
-  logic [RQ_CNT_W-1:0]   rd_credits_r;
-  logic [WQ_CNT_W-1:0]   wr_credits_r;
+  logic [  RQ_CNT_W-1:0] rd_credits_r;
+  logic [  WQ_CNT_W-1:0] wr_credits_r;
   logic [ROB_LINE_W-2:0] rd_id_r;
   logic [           7:0] wr_id_r;
 
@@ -341,12 +341,12 @@ module fv_sched
   always_comb begin
     rdy_act = '1;
     rdy_pre = '1;
-    rdy_rd  = '1;
-    rdy_wr  = '1;
+    rdy_rd = '1;
+    rdy_wr = '1;
     rdy_act[TRAFFIC-1:0] = i_rdy_act[TRAFFIC-1:0];
     rdy_pre[TRAFFIC-1:0] = i_rdy_pre[TRAFFIC-1:0];
-    rdy_rd[TRAFFIC-1:0]  = i_rdy_rd[TRAFFIC-1:0];
-    rdy_wr[TRAFFIC-1:0]  = i_rdy_wr[TRAFFIC-1:0];
+    rdy_rd[TRAFFIC-1:0] = i_rdy_rd[TRAFFIC-1:0];
+    rdy_wr[TRAFFIC-1:0] = i_rdy_wr[TRAFFIC-1:0];
   end
 
   always_comb begin

@@ -5,70 +5,70 @@
 module fv_sched_sva
   import evn_pkg::*;
 #(
-    parameter int NUM_BANKS   = 16,
-    parameter int RQ_DEPTH    = 64,
-    parameter int WQ_DEPTH    = 64,
-    parameter int CAP_BOUND   = 64,
-    parameter int TAG_ENTRIES = 1024,
-    parameter int HOLD_SLACK  = 3,
-    parameter int OPEN_BOUND  = 1024,
-    parameter int SHUT_BOUND  = 1024,
-    parameter int HIT_BOUND   = 1024,
-    parameter int RUN_BOUND   = 1024,
-    parameter int CAP_MAX     = 65535,
-    parameter bit [3:0] CHECKS = 4'b1111
+    parameter int       NUM_BANKS   = 16,
+    parameter int       RQ_DEPTH    = 64,
+    parameter int       WQ_DEPTH    = 64,
+    parameter int       CAP_BOUND   = 64,
+    parameter int       TAG_ENTRIES = 1024,
+    parameter int       HOLD_SLACK  = 3,
+    parameter int       OPEN_BOUND  = 1024,
+    parameter int       SHUT_BOUND  = 1024,
+    parameter int       HIT_BOUND   = 1024,
+    parameter int       RUN_BOUND   = 1024,
+    parameter int       CAP_MAX     = 65535,
+    parameter bit [3:0] CHECKS      = 4'b1111
 ) (
-    input logic       i_clk,
-    input logic       i_rst_n,
-    input sched_cfg_t i_cfg,
-    input logic       i_rd_valid,
-    input rd_piece_t  i_rd,
-    input logic       i_wr_valid,
-    input wr_burst_t  i_wr,
-    input logic     [1:0] i_issue_valid,
-    input phy_cmd_t [1:0] i_issue,
-    input logic       o_col_valid,
-    input phy_cmd_t   o_col,
-    input logic       i_col_grant,
-    input logic [LINE_W-1:0] o_wr_data,
-    input logic [ROB_LINE_W-1:0] i_track_tag,
-    input logic [7:0] i_track_data,
-    input logic       o_row_valid,
-    input phy_cmd_t   o_row,
-    input logic       i_row_grant,
-    input logic [NUM_BANKS-1:0] i_act_block,
-    input logic [NUM_BANKS-1:0] i_bank_force,
-    input logic [$clog2(RQ_DEPTH)-1:0] i_rq_push_idx,
-    input logic [$clog2(WQ_DEPTH)-1:0] i_wq_push_idx,
-    input logic                        i_wq_issue,
-    input logic [$clog2(WQ_DEPTH)-1:0] i_wq_issue_idx,
+    input logic                              i_clk,
+    input logic                              i_rst_n,
+    input sched_cfg_t                        i_cfg,
+    input logic                              i_rd_valid,
+    input rd_piece_t                         i_rd,
+    input logic                              i_wr_valid,
+    input wr_burst_t                         i_wr,
+    input logic       [                 1:0] i_issue_valid,
+    input phy_cmd_t   [                 1:0] i_issue,
+    input logic                              o_col_valid,
+    input phy_cmd_t                          o_col,
+    input logic                              i_col_grant,
+    input logic       [          LINE_W-1:0] o_wr_data,
+    input logic       [      ROB_LINE_W-1:0] i_track_tag,
+    input logic       [                 7:0] i_track_data,
+    input logic                              o_row_valid,
+    input phy_cmd_t                          o_row,
+    input logic                              i_row_grant,
+    input logic       [       NUM_BANKS-1:0] i_act_block,
+    input logic       [       NUM_BANKS-1:0] i_bank_force,
+    input logic       [$clog2(RQ_DEPTH)-1:0] i_rq_push_idx,
+    input logic       [$clog2(WQ_DEPTH)-1:0] i_wq_push_idx,
+    input logic                              i_wq_issue,
+    input logic       [$clog2(WQ_DEPTH)-1:0] i_wq_issue_idx,
 
     // Scheduler state for the invariants
-    input logic [NUM_BANKS-1:0]                                      i_open,
-    input logic [NUM_BANKS-1:0][ROW_W-1:0]                           i_open_row,
-    input logic [NUM_BANKS-1:0]                                      i_conflict,
-    input logic [$clog2(RQ_DEPTH+1)-1:0]                             i_rq_count,
-    input logic [RQ_DEPTH-1:0]                                       i_rq_valid,
-    input logic [RQ_DEPTH-1:0][$clog2(NUM_BANKS)-1:0]                i_rq_bank,
-    input logic [RQ_DEPTH-1:0][ROW_W-1:0]                            i_rq_row,
-    input logic [RQ_DEPTH-1:0][15:0]                                 i_rq_age,
-    input logic [RQ_DEPTH-1:0][ROB_LINE_W-1:0]                       i_rq_tag,
-    input logic [RQ_DEPTH-1:0][NBURST_W-1:0]                         i_rq_left,
-    input logic [RQ_DEPTH-1:0]                                       i_rq_started,
-    input logic [RQ_DEPTH-1:0]                                       i_rq_over,
-    input logic [RQ_DEPTH-1:0]                                       i_rq_hit,
-    input logic [RQ_DEPTH-1:0][WQ_DEPTH-1:0]                         i_rq_dep,
-    input logic [RQ_DEPTH-1:0][RQ_DEPTH-1:0]                         i_rq_elder,
-    input logic [$clog2(WQ_DEPTH+1)-1:0]                             i_wq_count,
-    input logic [WQ_DEPTH-1:0]                                       i_wq_valid,
-    input logic [WQ_DEPTH-1:0][$clog2(NUM_BANKS)-1:0]                i_wq_bank,
-    input logic [WQ_DEPTH-1:0][ROW_W-1:0]                            i_wq_row,
-    input logic [WQ_DEPTH-1:0][15:0]                                 i_wq_age,
-    input logic [WQ_DEPTH-1:0]                                       i_wq_over,
-    input logic [WQ_DEPTH-1:0]                                       i_wq_hit,
-    input logic [WQ_DEPTH-1:0][RQ_DEPTH-1:0]                         i_wq_dep,
-    input logic [WQ_DEPTH-1:0][WQ_DEPTH-1:0]                         i_wq_elder,
-    input logic                                                      i_stalled
+    input logic [         NUM_BANKS-1:0]                        i_open,
+    input logic [         NUM_BANKS-1:0][            ROW_W-1:0] i_open_row,
+    input logic [         NUM_BANKS-1:0]                        i_conflict,
+    input logic [$clog2(RQ_DEPTH+1)-1:0]                        i_rq_count,
+    input logic [          RQ_DEPTH-1:0]                        i_rq_valid,
+    input logic [          RQ_DEPTH-1:0][$clog2(NUM_BANKS)-1:0] i_rq_bank,
+    input logic [          RQ_DEPTH-1:0][            ROW_W-1:0] i_rq_row,
+    input logic [          RQ_DEPTH-1:0][                 15:0] i_rq_age,
+    input logic [          RQ_DEPTH-1:0][       ROB_LINE_W-1:0] i_rq_tag,
+    input logic [          RQ_DEPTH-1:0][         NBURST_W-1:0] i_rq_left,
+    input logic [          RQ_DEPTH-1:0]                        i_rq_started,
+    input logic [          RQ_DEPTH-1:0]                        i_rq_over,
+    input logic [          RQ_DEPTH-1:0]                        i_rq_hit,
+    input logic [          RQ_DEPTH-1:0][         WQ_DEPTH-1:0] i_rq_dep,
+    input logic [          RQ_DEPTH-1:0][         RQ_DEPTH-1:0] i_rq_elder,
+    input logic [$clog2(WQ_DEPTH+1)-1:0]                        i_wq_count,
+    input logic [          WQ_DEPTH-1:0]                        i_wq_valid,
+    input logic [          WQ_DEPTH-1:0][$clog2(NUM_BANKS)-1:0] i_wq_bank,
+    input logic [          WQ_DEPTH-1:0][            ROW_W-1:0] i_wq_row,
+    input logic [          WQ_DEPTH-1:0][                 15:0] i_wq_age,
+    input logic [          WQ_DEPTH-1:0]                        i_wq_over,
+    input logic [          WQ_DEPTH-1:0]                        i_wq_hit,
+    input logic [          WQ_DEPTH-1:0][         RQ_DEPTH-1:0] i_wq_dep,
+    input logic [          WQ_DEPTH-1:0][         WQ_DEPTH-1:0] i_wq_elder,
+    input logic                                                 i_stalled
 );
 
   localparam int WAIT_W = $clog2(CAP_MAX + CAP_BOUND + 1) + 1;
@@ -84,7 +84,7 @@ module fv_sched_sva
   // its last burst. Its tags are unique while it is queued.
   logic                  rd_held_r;
   logic [ROB_LINE_W-1:0] rd_last_tag_r;
-  logic [WAIT_W-1:0]     rd_wait_r;
+  logic [    WAIT_W-1:0] rd_wait_r;
   logic                  rd_push;
   logic                  rd_done;
   logic                  rd_late;
@@ -117,12 +117,12 @@ module fv_sched_sva
   // The burst whose data starts with i_track_data is followed by the queue
   // entry it was written to, and is done when that entry's WR is granted.
   // The data that follows the grant is checked apart.
-  logic              wr_held_r;
-  logic [WAIT_W-1:0] wr_wait_r;
-  logic              wr_push;
-  logic              wr_done;
-  logic              wr_late;
-  logic              wr_sent_r;
+  logic                        wr_held_r;
+  logic [          WAIT_W-1:0] wr_wait_r;
+  logic                        wr_push;
+  logic                        wr_done;
+  logic                        wr_late;
+  logic                        wr_sent_r;
   logic [$clog2(WQ_DEPTH)-1:0] wr_entry_r;
 
   assign wr_push = i_wr_valid && i_wr.data[7:0] == i_track_data;
@@ -130,8 +130,8 @@ module fv_sched_sva
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      wr_held_r    <= 1'b0;
-      wr_wait_r    <= '0;
+      wr_held_r <= 1'b0;
+      wr_wait_r <= '0;
     end else begin
       if (wr_push) begin
         wr_held_r <= 1'b1;
@@ -153,18 +153,18 @@ module fv_sched_sva
   // another row, the bank completes only pieces already in progress. A first
   // burst of a piece accepted after the tracked one breaks the rule.
   // HOLD_SLACK cycles are allowed for the two-stage pick.
-  logic [NUM_BANKS-1:0]              open_r;
-  logic [NUM_BANKS-1:0][ROW_W-1:0]   open_row_r;
+  logic [  NUM_BANKS-1:0]            open_r;
+  logic [  NUM_BANKS-1:0][ROW_W-1:0] open_row_r;
   logic [TAG_ENTRIES-1:0]            first_r;
   logic [TAG_ENTRIES-1:0]            young_r;
-  logic [BANK_IDX_W-1:0]             track_bank_r;
-  logic [ROW_W-1:0]                  track_row_r;
-  logic [BANK_IDX_W-1:0]             col_bank;
-  logic [ENTRY_W-1:0]                col_entry;
+  logic [ BANK_IDX_W-1:0]            track_bank_r;
+  logic [      ROW_W-1:0]            track_row_r;
+  logic [ BANK_IDX_W-1:0]            col_bank;
+  logic [    ENTRY_W-1:0]            col_entry;
   logic                              hold;
   logic                              hold_broken;
 
-  assign col_bank  = BANK_IDX_W'({o_col.bg, o_col.ba[BA_USED_W-1:0]});
+  assign col_bank = BANK_IDX_W'({o_col.bg, o_col.ba[BA_USED_W-1:0]});
   assign col_entry = ENTRY_W'(o_col.tag);
   assign hold      = rd_held_r && 32'(rd_wait_r) >= 32'(i_cfg.age_cap) + HOLD_SLACK
                      && open_r[track_bank_r] && open_row_r[track_bank_r] != track_row_r;
@@ -227,16 +227,16 @@ module fv_sched_sva
   // ==========================================================================
   // Queue entries agree with the bank state, with each other and with the
   // tracked piece. The proofs need them as induction hypotheses.
-  logic [RQ_DEPTH-1:0] rq_entry_ok;
-  logic [WQ_DEPTH-1:0] wq_entry_ok;
-  logic [RQ_DEPTH-1:0] rq_order_ok;
-  logic [WQ_DEPTH-1:0] wq_order_ok;
-  logic [RQ_DEPTH-1:0] rq_track;
+  logic [ RQ_DEPTH-1:0] rq_entry_ok;
+  logic [ WQ_DEPTH-1:0] wq_entry_ok;
+  logic [ RQ_DEPTH-1:0] rq_order_ok;
+  logic [ WQ_DEPTH-1:0] wq_order_ok;
+  logic [ RQ_DEPTH-1:0] rq_track;
   logic [NUM_BANKS-1:0] conflict_ok;
-  logic                rq_count_ok;
-  logic                wq_count_ok;
-  logic                track_ok;
-  logic [31:0]         rd_age;
+  logic                 rq_count_ok;
+  logic                 wq_count_ok;
+  logic                 track_ok;
+  logic [         31:0] rd_age;
 
   function automatic logic over_cap(input logic [15:0] age, input logic [15:0] cap);
     return (cap == '0) || (age > cap);
@@ -375,32 +375,32 @@ module fv_sched_sva
   localparam int AHEAD_MAX = RQ_DEPTH + WQ_DEPTH - 1;
   localparam int ID_W = $clog2(RQ_DEPTH + WQ_DEPTH) + 1;
 
-  logic [RQ_DEPTH-1:0]          rq_oldest;
-  logic [WQ_DEPTH-1:0]          wq_oldest;
-  logic [15:0]                  rq_oldest_age;
-  logic [15:0]                  wq_oldest_age;
-  logic                         old_valid;
-  logic                         old_wr;
-  logic [ID_W-1:0]              old_id;
-  logic [$clog2(NUM_BANKS)-1:0] old_bank;
-  logic [ROW_W-1:0]             old_row;
-  logic [15:0]                  old_age;
-  logic                         old_started;
-  logic                         old_aged;
-  logic [1:0]                   old_phase;
-  logic                         old_same;
-  logic                         old_valid_r;
-  logic [ID_W-1:0]              old_id_r;
-  logic [PHASES-1:0][ACC_W-1:0] acc_r;
-  logic [PHASES-1:0][ACC_W-1:0] acc_nxt;
-  logic [2:0]                   settle_r;
-  logic [2:0]                   settle_nxt;
-  logic [PHASES-1:0]            acc_ok;
-  logic                         phase_ok;
-  logic                         quiet;
-  logic [QUIET_CYCLES-1:0]      loud_r;
-  logic [7:0]                   stalled_r;
-  logic                         calm;
+  logic [         RQ_DEPTH-1:0]            rq_oldest;
+  logic [         WQ_DEPTH-1:0]            wq_oldest;
+  logic [                 15:0]            rq_oldest_age;
+  logic [                 15:0]            wq_oldest_age;
+  logic                                    old_valid;
+  logic                                    old_wr;
+  logic [             ID_W-1:0]            old_id;
+  logic [$clog2(NUM_BANKS)-1:0]            old_bank;
+  logic [            ROW_W-1:0]            old_row;
+  logic [                 15:0]            old_age;
+  logic                                    old_started;
+  logic                                    old_aged;
+  logic [                  1:0]            old_phase;
+  logic                                    old_same;
+  logic                                    old_valid_r;
+  logic [             ID_W-1:0]            old_id_r;
+  logic [           PHASES-1:0][ACC_W-1:0] acc_r;
+  logic [           PHASES-1:0][ACC_W-1:0] acc_nxt;
+  logic [                  2:0]            settle_r;
+  logic [                  2:0]            settle_nxt;
+  logic [           PHASES-1:0]            acc_ok;
+  logic                                    phase_ok;
+  logic                                    quiet;
+  logic [     QUIET_CYCLES-1:0]            loud_r;
+  logic [                  7:0]            stalled_r;
+  logic                                    calm;
 
   // The phase counts assume that no refresh command, block or force acts on
   // the banks, as in the proofs. A refresh in simulation starts the counts
@@ -477,7 +477,7 @@ module fv_sched_sva
     end else begin
       old_phase = 2'd0;
     end
-    old_same = calm && old_valid && old_valid_r && old_id == old_id_r;
+    old_same   = calm && old_valid && old_valid_r && old_id == old_id_r;
     // Commands picked before the request became the oldest past the cap can
     // still change its bank for a few cycles, so those cycles are counted
     // apart and the phases start after them.
@@ -496,7 +496,7 @@ module fv_sched_sva
     acc_ok[2] = 32'(acc_r[2]) <= HIT_BOUND;
     acc_ok[3] = 32'(acc_r[3]) <= RUN_BOUND;
     // No count of a later phase while the request is in an earlier one
-    phase_ok = 32'(settle_r) <= SETTLE;
+    phase_ok  = 32'(settle_r) <= SETTLE;
     for (int p = 0; p < PHASES; p++) begin
       if (old_same && p > 32'(old_phase) && acc_r[p] != '0) begin
         phase_ok = 1'b0;
@@ -525,17 +525,17 @@ module fv_sched_sva
   // oldest. Each change of the oldest while the request is aged is counted,
   // so its wait past the cap is bounded by the requests that were ahead of it
   // and the phase bounds of the request being served.
-  logic [31:0]                    acc_sum;
-  logic [RQ_DEPTH-1:0][ID_W-1:0]  rq_served_r;
-  logic [WQ_DEPTH-1:0][ID_W-1:0]  wq_served_r;
-  logic [RQ_DEPTH-1:0]            rq_calm_r;
-  logic [WQ_DEPTH-1:0]            wq_calm_r;
-  logic [RQ_DEPTH-1:0]            rq_step_ok;
-  logic [WQ_DEPTH-1:0]            wq_step_ok;
-  logic                           wr_queued;
-  logic [31:0]                    wr_age;
-  logic                           wr_track_ok;
-  logic                           wr_data_ok;
+  logic [        31:0]           acc_sum;
+  logic [RQ_DEPTH-1:0][ID_W-1:0] rq_served_r;
+  logic [WQ_DEPTH-1:0][ID_W-1:0] wq_served_r;
+  logic [RQ_DEPTH-1:0]           rq_calm_r;
+  logic [WQ_DEPTH-1:0]           wq_calm_r;
+  logic [RQ_DEPTH-1:0]           rq_step_ok;
+  logic [WQ_DEPTH-1:0]           wq_step_ok;
+  logic                          wr_queued;
+  logic [        31:0]           wr_age;
+  logic                          wr_track_ok;
+  logic                          wr_data_ok;
 
   function automatic logic step_ok(input logic [15:0] age, input logic [ID_W-1:0] served,
                                    input logic [ID_W-1:0] ahead, input logic [15:0] cap,
@@ -555,8 +555,8 @@ module fv_sched_sva
       for (int j = 0; j < WQ_DEPTH; j++) begin
         ahead += ID_W'(i_wq_valid[j] && i_wq_age[j] >= i_rq_age[e]);
       end
-      rq_step_ok[e] = !i_rq_valid[e] || !rq_calm_r[e]
-                      || step_ok(i_rq_age[e], rq_served_r[e], ahead, i_cfg.age_cap, acc_sum);
+      rq_step_ok[e] = !i_rq_valid[e] || !rq_calm_r[e] ||
+          step_ok(i_rq_age[e], rq_served_r[e], ahead, i_cfg.age_cap, acc_sum);
     end
     for (int e = 0; e < WQ_DEPTH; e++) begin
       logic [ID_W-1:0] ahead;
@@ -567,8 +567,8 @@ module fv_sched_sva
       for (int j = 0; j < WQ_DEPTH; j++) begin
         ahead += ID_W'(i_wq_valid[j] && i_wq_age[j] > i_wq_age[e]);
       end
-      wq_step_ok[e] = !i_wq_valid[e] || !wq_calm_r[e]
-                      || step_ok(i_wq_age[e], wq_served_r[e], ahead, i_cfg.age_cap, acc_sum);
+      wq_step_ok[e] = !i_wq_valid[e] || !wq_calm_r[e] ||
+          step_ok(i_wq_age[e], wq_served_r[e], ahead, i_cfg.age_cap, acc_sum);
     end
   end
 
@@ -584,8 +584,9 @@ module fv_sched_sva
           rq_served_r[e] <= '0;
           rq_calm_r[e]   <= calm;
         end else begin
-          if (i_rq_valid[e] && over_cap(i_rq_age[e], i_cfg.age_cap) && !old_same
-              && rq_served_r[e] != '1) begin
+          if (i_rq_valid[e] && over_cap(
+                  i_rq_age[e], i_cfg.age_cap
+              ) && !old_same && rq_served_r[e] != '1) begin
             rq_served_r[e] <= rq_served_r[e] + 1'b1;
           end
           if (!calm) begin
@@ -598,8 +599,9 @@ module fv_sched_sva
           wq_served_r[e] <= '0;
           wq_calm_r[e]   <= calm;
         end else begin
-          if (i_wq_valid[e] && over_cap(i_wq_age[e], i_cfg.age_cap) && !old_same
-              && wq_served_r[e] != '1) begin
+          if (i_wq_valid[e] && over_cap(
+                  i_wq_age[e], i_cfg.age_cap
+              ) && !old_same && wq_served_r[e] != '1) begin
             wq_served_r[e] <= wq_served_r[e] + 1'b1;
           end
           if (!calm) begin
@@ -624,12 +626,12 @@ module fv_sched_sva
   end
 
   always_comb begin
-    wr_queued   = wr_held_r && i_wq_valid[wr_entry_r];
-    wr_age      = (32'(wr_wait_r) > 32'hffff) ? 32'hffff : 32'(wr_wait_r);
+    wr_queued = wr_held_r && i_wq_valid[wr_entry_r];
+    wr_age = (32'(wr_wait_r) > 32'hffff) ? 32'hffff : 32'(wr_wait_r);
     wr_track_ok = !wr_held_r
                   || (wr_queued && ((wr_wait_r == '1) ? (32'(i_wq_age[wr_entry_r]) >= wr_age)
                                                        : (32'(i_wq_age[wr_entry_r]) == wr_age)));
-    wr_data_ok  = !wr_sent_r || o_wr_data[7:0] == i_track_data;
+    wr_data_ok = !wr_sent_r || o_wr_data[7:0] == i_track_data;
   end
 
   // ==========================================================================

@@ -4,7 +4,7 @@
 
 module tb_perf_ratio;
 
-  localparam int  MAX_CHANNELS = 4;
+  localparam int MAX_CHANNELS = 4;
   localparam real RATIO_TARGET = 95.0;
 
   // ==========================================================================
@@ -53,17 +53,25 @@ module tb_perf_ratio;
     if (!$value$plusargs(pattern, stem)) $fatal(1, "no +%s given", plusarg);
     run.path         = {stem, ".log"};
     run.exited_clean = read_status({stem, ".status"});
-    file = $fopen(run.path, "r");
+    file             = $fopen(run.path, "r");
     if (file == 0) $fatal(1, "cannot open the log %s", run.path);
     run.channels = 0;
     run.passed   = 1'b0;
-    while ($fgets(line, file) > 0) begin
+    while ($fgets(
+        line, file
+    ) > 0) begin
       int              channel;
       longint unsigned bursts;
       longint unsigned writes;
       longint unsigned cycles;
-      if ($sscanf(line, "perf result: channel %d, %d bursts, %d writes, %d cycles", channel, bursts,
-                  writes, cycles) == 4) begin
+      if ($sscanf(
+              line,
+              "perf result: channel %d, %d bursts, %d writes, %d cycles",
+              channel,
+              bursts,
+              writes,
+              cycles
+          ) == 4) begin
         if (channel < 0 || channel >= MAX_CHANNELS || channel != run.channels) begin
           $fatal(1, "%s: result line for channel %0d out of order", run.path, channel);
         end
@@ -80,28 +88,37 @@ module tb_perf_ratio;
     $fclose(file);
     if (run.channels == 0) $fatal(1, "%s holds no result lines", run.path);
     $display("%s: %s", run.path, run.setup);
-    if (run.passed && !run.exited_clean) $display("%s printed TEST PASSED but its run failed", run.path);
+    if (run.passed && !run.exited_clean)
+      $display("%s printed TEST PASSED but its run failed", run.path);
     run.passed = run.passed && run.exited_clean;
-    if (!run.passed && required) fail($sformatf("%s did not pass, so its figures are not compared", run.path));
-    if (!run.passed && !required) $display("note: %s did not pass, its figures are printed only", run.path);
+    if (!run.passed && required)
+      fail($sformatf("%s did not pass, so its figures are not compared", run.path));
+    if (!run.passed && !required)
+      $display("note: %s did not pass, its figures are printed only", run.path);
     return run;
   endfunction
 
   // Per-channel throughput of a run over that of the run without refresh
   function automatic void compare(run_t run, run_t base, bit gated, string label);
     if (run.channels != base.channels) begin
-      fail($sformatf("%s: %0d channels against %0d without refresh", label, run.channels, base.channels));
+      fail($sformatf(
+           "%s: %0d channels against %0d without refresh", label, run.channels, base.channels));
       return;
     end
     for (int c = 0; c < run.channels; c++) begin
       real ratio;
       ratio = 100.0 * (real'(run.bursts[c]) / real'(run.cycles[c])) /
               (real'(base.bursts[c]) / real'(base.cycles[c]));
-      $display("channel %0d %s throughput ratio: %0.2f%% (%s)", c, label, ratio,
-               gated ? $sformatf("target %0.0f%%", RATIO_TARGET) : "for information, not gated");
+      $display("channel %0d %s throughput ratio: %0.2f%% (%s)", c, label, ratio, gated ? $sformatf
+               ("target %0.0f%%", RATIO_TARGET) : "for information, not gated");
       if (gated && ratio < RATIO_TARGET) begin
-        fail($sformatf("channel %0d %s throughput ratio %0.2f%% is below the target of %0.0f%%", c,
-                       label, ratio, RATIO_TARGET));
+        fail($sformatf(
+             "channel %0d %s throughput ratio %0.2f%% is below the target of %0.0f%%",
+             c,
+             label,
+             ratio,
+             RATIO_TARGET
+             ));
       end
     end
   endfunction

@@ -8,24 +8,24 @@ module tb_top
   import evn_model_pkg::*;
   import evn_bfm_pkg::*;
 #(
-  parameter int NUM_CHANNELS = 1,
-  parameter int NUM_BANKS    = 16,
-  parameter int RQ_DEPTH     = 64,
-  parameter int WQ_DEPTH     = 64,
-  parameter int ROB_KBYTES   = 32,
-  parameter int DIM_LIMIT    = 512
+    parameter int NUM_CHANNELS = 1,
+    parameter int NUM_BANKS    = 16,
+    parameter int RQ_DEPTH     = 64,
+    parameter int WQ_DEPTH     = 64,
+    parameter int ROB_KBYTES   = 32,
+    parameter int DIM_LIMIT    = 512
 );
 
   // ==========================================================================
   // Host memory layout
   // ==========================================================================
   localparam longint unsigned RING_ADDR = 64'h0000_0001_0000_0000;
-  localparam longint unsigned CQ_ADDR   = 64'h0000_0001_0010_0000;
+  localparam longint unsigned CQ_ADDR = 64'h0000_0001_0010_0000;
   localparam longint unsigned DATA_ADDR = 64'h0000_0002_0000_0000;
-  localparam longint unsigned OUT_ADDR  = 64'h0000_0003_0000_0000;
+  localparam longint unsigned OUT_ADDR = 64'h0000_0003_0000_0000;
   localparam longint unsigned SPARE_ADDR = 64'h0000_0004_0000_0000;
 
-  localparam logic [1:0] RESP_OKAY   = 2'b00;
+  localparam logic [1:0] RESP_OKAY = 2'b00;
   localparam logic [1:0] RESP_SLVERR = 2'b10;
 
   // ==========================================================================
@@ -43,94 +43,94 @@ module tb_top
   // ==========================================================================
   // Engine ports
   // ==========================================================================
-  logic                       axil_awvalid;
-  logic                       axil_awready;
-  logic [AXIL_ADDR_W-1:0]     axil_awaddr;
-  logic                       axil_wvalid;
-  logic                       axil_wready;
-  logic [AXIL_DATA_W-1:0]     axil_wdata;
-  logic [AXIL_DATA_W/8-1:0]   axil_wstrb;
-  logic                       axil_bvalid;
-  logic                       axil_bready;
-  logic [1:0]                 axil_bresp;
-  logic                       axil_arvalid;
-  logic                       axil_arready;
-  logic [AXIL_ADDR_W-1:0]     axil_araddr;
-  logic                       axil_rvalid;
-  logic                       axil_rready;
-  logic [AXIL_DATA_W-1:0]     axil_rdata;
-  logic [1:0]                 axil_rresp;
+  logic                                         axil_awvalid;
+  logic                                         axil_awready;
+  logic     [  AXIL_ADDR_W-1:0]                 axil_awaddr;
+  logic                                         axil_wvalid;
+  logic                                         axil_wready;
+  logic     [  AXIL_DATA_W-1:0]                 axil_wdata;
+  logic     [AXIL_DATA_W/8-1:0]                 axil_wstrb;
+  logic                                         axil_bvalid;
+  logic                                         axil_bready;
+  logic     [              1:0]                 axil_bresp;
+  logic                                         axil_arvalid;
+  logic                                         axil_arready;
+  logic     [  AXIL_ADDR_W-1:0]                 axil_araddr;
+  logic                                         axil_rvalid;
+  logic                                         axil_rready;
+  logic     [  AXIL_DATA_W-1:0]                 axil_rdata;
+  logic     [              1:0]                 axil_rresp;
 
-  logic                       m_awvalid;
-  logic                       m_awready;
-  logic [AXI_ID_W-1:0]        m_awid;
-  logic [HOST_ADDR_W-1:0]     m_awaddr;
-  logic [7:0]                 m_awlen;
-  logic [2:0]                 m_awsize;
-  logic [1:0]                 m_awburst;
-  logic                       m_wvalid;
-  logic                       m_wready;
-  logic [AXI_DATA_W-1:0]      m_wdata;
-  logic [AXI_STRB_W-1:0]      m_wstrb;
-  logic                       m_wlast;
-  logic                       m_bvalid;
-  logic                       m_bready;
-  logic [AXI_ID_W-1:0]        m_bid;
-  logic [1:0]                 m_bresp;
-  logic                       m_arvalid;
-  logic                       m_arready;
-  logic [AXI_ID_W-1:0]        m_arid;
-  logic [HOST_ADDR_W-1:0]     m_araddr;
-  logic [7:0]                 m_arlen;
-  logic [2:0]                 m_arsize;
-  logic [1:0]                 m_arburst;
-  logic                       m_rvalid;
-  logic                       m_rready;
-  logic [AXI_ID_W-1:0]        m_rid;
-  logic [AXI_DATA_W-1:0]      m_rdata;
-  logic [1:0]                 m_rresp;
-  logic                       m_rlast;
+  logic                                         m_awvalid;
+  logic                                         m_awready;
+  logic     [     AXI_ID_W-1:0]                 m_awid;
+  logic     [  HOST_ADDR_W-1:0]                 m_awaddr;
+  logic     [              7:0]                 m_awlen;
+  logic     [              2:0]                 m_awsize;
+  logic     [              1:0]                 m_awburst;
+  logic                                         m_wvalid;
+  logic                                         m_wready;
+  logic     [   AXI_DATA_W-1:0]                 m_wdata;
+  logic     [   AXI_STRB_W-1:0]                 m_wstrb;
+  logic                                         m_wlast;
+  logic                                         m_bvalid;
+  logic                                         m_bready;
+  logic     [     AXI_ID_W-1:0]                 m_bid;
+  logic     [              1:0]                 m_bresp;
+  logic                                         m_arvalid;
+  logic                                         m_arready;
+  logic     [     AXI_ID_W-1:0]                 m_arid;
+  logic     [  HOST_ADDR_W-1:0]                 m_araddr;
+  logic     [              7:0]                 m_arlen;
+  logic     [              2:0]                 m_arsize;
+  logic     [              1:0]                 m_arburst;
+  logic                                         m_rvalid;
+  logic                                         m_rready;
+  logic     [     AXI_ID_W-1:0]                 m_rid;
+  logic     [   AXI_DATA_W-1:0]                 m_rdata;
+  logic     [              1:0]                 m_rresp;
+  logic                                         m_rlast;
 
-  logic                       s_awvalid;
-  logic                       s_awready;
-  logic [AXI_ID_W-1:0]        s_awid;
-  logic [DEV_ADDR_W-1:0]      s_awaddr;
-  logic [7:0]                 s_awlen;
-  logic [2:0]                 s_awsize;
-  logic [1:0]                 s_awburst;
-  logic                       s_wvalid;
-  logic                       s_wready;
-  logic [AXI_DATA_W-1:0]      s_wdata;
-  logic [AXI_STRB_W-1:0]      s_wstrb;
-  logic                       s_wlast;
-  logic                       s_bvalid;
-  logic                       s_bready;
-  logic [AXI_ID_W-1:0]        s_bid;
-  logic [1:0]                 s_bresp;
-  logic                       s_arvalid;
-  logic                       s_arready;
-  logic [AXI_ID_W-1:0]        s_arid;
-  logic [DEV_ADDR_W-1:0]      s_araddr;
-  logic [7:0]                 s_arlen;
-  logic [2:0]                 s_arsize;
-  logic [1:0]                 s_arburst;
-  logic                       s_rvalid;
-  logic                       s_rready;
-  logic [AXI_ID_W-1:0]        s_rid;
-  logic [AXI_DATA_W-1:0]      s_rdata;
-  logic [1:0]                 s_rresp;
-  logic                       s_rlast;
+  logic                                         s_awvalid;
+  logic                                         s_awready;
+  logic     [     AXI_ID_W-1:0]                 s_awid;
+  logic     [   DEV_ADDR_W-1:0]                 s_awaddr;
+  logic     [              7:0]                 s_awlen;
+  logic     [              2:0]                 s_awsize;
+  logic     [              1:0]                 s_awburst;
+  logic                                         s_wvalid;
+  logic                                         s_wready;
+  logic     [   AXI_DATA_W-1:0]                 s_wdata;
+  logic     [   AXI_STRB_W-1:0]                 s_wstrb;
+  logic                                         s_wlast;
+  logic                                         s_bvalid;
+  logic                                         s_bready;
+  logic     [     AXI_ID_W-1:0]                 s_bid;
+  logic     [              1:0]                 s_bresp;
+  logic                                         s_arvalid;
+  logic                                         s_arready;
+  logic     [     AXI_ID_W-1:0]                 s_arid;
+  logic     [   DEV_ADDR_W-1:0]                 s_araddr;
+  logic     [              7:0]                 s_arlen;
+  logic     [              2:0]                 s_arsize;
+  logic     [              1:0]                 s_arburst;
+  logic                                         s_rvalid;
+  logic                                         s_rready;
+  logic     [     AXI_ID_W-1:0]                 s_rid;
+  logic     [   AXI_DATA_W-1:0]                 s_rdata;
+  logic     [              1:0]                 s_rresp;
+  logic                                         s_rlast;
 
-  logic                       irq;
+  logic                                         irq;
 
-  logic     [NUM_CHANNELS-1:0][1:0]            phy_cmd_valid;
-  phy_cmd_t [NUM_CHANNELS-1:0][1:0]            phy_cmd;
-  logic     [NUM_CHANNELS-1:0]                 phy_wr_valid;
-  logic     [NUM_CHANNELS-1:0][LINE_W-1:0]     phy_wr_data;
-  logic     [NUM_CHANNELS-1:0][LINE_BYTES-1:0] phy_wr_mask;
-  logic     [NUM_CHANNELS-1:0]                 phy_rd_valid;
-  logic     [NUM_CHANNELS-1:0][ROB_LINE_W-1:0] phy_rd_tag;
-  logic     [NUM_CHANNELS-1:0][LINE_W-1:0]     phy_rd_data;
+  logic     [ NUM_CHANNELS-1:0][           1:0] phy_cmd_valid;
+  phy_cmd_t [ NUM_CHANNELS-1:0][           1:0] phy_cmd;
+  logic     [ NUM_CHANNELS-1:0]                 phy_wr_valid;
+  logic     [ NUM_CHANNELS-1:0][    LINE_W-1:0] phy_wr_data;
+  logic     [ NUM_CHANNELS-1:0][LINE_BYTES-1:0] phy_wr_mask;
+  logic     [ NUM_CHANNELS-1:0]                 phy_rd_valid;
+  logic     [ NUM_CHANNELS-1:0][ROB_LINE_W-1:0] phy_rd_tag;
+  logic     [ NUM_CHANNELS-1:0][    LINE_W-1:0] phy_rd_data;
 
   // ==========================================================================
   // Engine
@@ -138,9 +138,9 @@ module tb_top
   // A synthesized netlist has its parameters fixed by its build, so the gate
   // run passes the build's values to this testbench instead.
 `ifdef EVN_GATES
-`define EVN_TB_DUT_PARAMS
+  `define EVN_TB_DUT_PARAMS
 `else
-`define EVN_TB_DUT_PARAMS \
+  `define EVN_TB_DUT_PARAMS \
     .NUM_CHANNELS(NUM_CHANNELS), \
     .NUM_BANKS(NUM_BANKS), \
     .RQ_DEPTH(RQ_DEPTH), \
@@ -149,193 +149,193 @@ module tb_top
     .DIM_LIMIT(DIM_LIMIT)
 `endif
   evn_top #(`EVN_TB_DUT_PARAMS) u_dut (
-    .i_clk            (clk),
-    .i_rst_n          (rst_n),
-    .i_s_axil_awvalid (axil_awvalid),
-    .o_s_axil_awready (axil_awready),
-    .i_s_axil_awaddr  (axil_awaddr),
-    .i_s_axil_wvalid  (axil_wvalid),
-    .o_s_axil_wready  (axil_wready),
-    .i_s_axil_wdata   (axil_wdata),
-    .i_s_axil_wstrb   (axil_wstrb),
-    .o_s_axil_bvalid  (axil_bvalid),
-    .i_s_axil_bready  (axil_bready),
-    .o_s_axil_bresp   (axil_bresp),
-    .i_s_axil_arvalid (axil_arvalid),
-    .o_s_axil_arready (axil_arready),
-    .i_s_axil_araddr  (axil_araddr),
-    .o_s_axil_rvalid  (axil_rvalid),
-    .i_s_axil_rready  (axil_rready),
-    .o_s_axil_rdata   (axil_rdata),
-    .o_s_axil_rresp   (axil_rresp),
-    .o_m_axi_awvalid  (m_awvalid),
-    .i_m_axi_awready  (m_awready),
-    .o_m_axi_awid     (m_awid),
-    .o_m_axi_awaddr   (m_awaddr),
-    .o_m_axi_awlen    (m_awlen),
-    .o_m_axi_awsize   (m_awsize),
-    .o_m_axi_awburst  (m_awburst),
-    .o_m_axi_wvalid   (m_wvalid),
-    .i_m_axi_wready   (m_wready),
-    .o_m_axi_wdata    (m_wdata),
-    .o_m_axi_wstrb    (m_wstrb),
-    .o_m_axi_wlast    (m_wlast),
-    .i_m_axi_bvalid   (m_bvalid),
-    .o_m_axi_bready   (m_bready),
-    .i_m_axi_bid      (m_bid),
-    .i_m_axi_bresp    (m_bresp),
-    .o_m_axi_arvalid  (m_arvalid),
-    .i_m_axi_arready  (m_arready),
-    .o_m_axi_arid     (m_arid),
-    .o_m_axi_araddr   (m_araddr),
-    .o_m_axi_arlen    (m_arlen),
-    .o_m_axi_arsize   (m_arsize),
-    .o_m_axi_arburst  (m_arburst),
-    .i_m_axi_rvalid   (m_rvalid),
-    .o_m_axi_rready   (m_rready),
-    .i_m_axi_rid      (m_rid),
-    .i_m_axi_rdata    (m_rdata),
-    .i_m_axi_rresp    (m_rresp),
-    .i_m_axi_rlast    (m_rlast),
-    .i_s_axi_awvalid  (s_awvalid),
-    .o_s_axi_awready  (s_awready),
-    .i_s_axi_awid     (s_awid),
-    .i_s_axi_awaddr   (s_awaddr),
-    .i_s_axi_awlen    (s_awlen),
-    .i_s_axi_awsize   (s_awsize),
-    .i_s_axi_awburst  (s_awburst),
-    .i_s_axi_wvalid   (s_wvalid),
-    .o_s_axi_wready   (s_wready),
-    .i_s_axi_wdata    (s_wdata),
-    .i_s_axi_wstrb    (s_wstrb),
-    .i_s_axi_wlast    (s_wlast),
-    .o_s_axi_bvalid   (s_bvalid),
-    .i_s_axi_bready   (s_bready),
-    .o_s_axi_bid      (s_bid),
-    .o_s_axi_bresp    (s_bresp),
-    .i_s_axi_arvalid  (s_arvalid),
-    .o_s_axi_arready  (s_arready),
-    .i_s_axi_arid     (s_arid),
-    .i_s_axi_araddr   (s_araddr),
-    .i_s_axi_arlen    (s_arlen),
-    .i_s_axi_arsize   (s_arsize),
-    .i_s_axi_arburst  (s_arburst),
-    .o_s_axi_rvalid   (s_rvalid),
-    .i_s_axi_rready   (s_rready),
-    .o_s_axi_rid      (s_rid),
-    .o_s_axi_rdata    (s_rdata),
-    .o_s_axi_rresp    (s_rresp),
-    .o_s_axi_rlast    (s_rlast),
-    .o_irq            (irq),
-    .o_phy_cmd_valid  (phy_cmd_valid),
-    .o_phy_cmd        (phy_cmd),
-    .o_phy_wr_valid   (phy_wr_valid),
-    .o_phy_wr_data    (phy_wr_data),
-    .o_phy_wr_mask    (phy_wr_mask),
-    .i_phy_rd_valid   (phy_rd_valid),
-    .i_phy_rd_tag     (phy_rd_tag),
-    .i_phy_rd_data    (phy_rd_data)
+      .i_clk           (clk),
+      .i_rst_n         (rst_n),
+      .i_s_axil_awvalid(axil_awvalid),
+      .o_s_axil_awready(axil_awready),
+      .i_s_axil_awaddr (axil_awaddr),
+      .i_s_axil_wvalid (axil_wvalid),
+      .o_s_axil_wready (axil_wready),
+      .i_s_axil_wdata  (axil_wdata),
+      .i_s_axil_wstrb  (axil_wstrb),
+      .o_s_axil_bvalid (axil_bvalid),
+      .i_s_axil_bready (axil_bready),
+      .o_s_axil_bresp  (axil_bresp),
+      .i_s_axil_arvalid(axil_arvalid),
+      .o_s_axil_arready(axil_arready),
+      .i_s_axil_araddr (axil_araddr),
+      .o_s_axil_rvalid (axil_rvalid),
+      .i_s_axil_rready (axil_rready),
+      .o_s_axil_rdata  (axil_rdata),
+      .o_s_axil_rresp  (axil_rresp),
+      .o_m_axi_awvalid (m_awvalid),
+      .i_m_axi_awready (m_awready),
+      .o_m_axi_awid    (m_awid),
+      .o_m_axi_awaddr  (m_awaddr),
+      .o_m_axi_awlen   (m_awlen),
+      .o_m_axi_awsize  (m_awsize),
+      .o_m_axi_awburst (m_awburst),
+      .o_m_axi_wvalid  (m_wvalid),
+      .i_m_axi_wready  (m_wready),
+      .o_m_axi_wdata   (m_wdata),
+      .o_m_axi_wstrb   (m_wstrb),
+      .o_m_axi_wlast   (m_wlast),
+      .i_m_axi_bvalid  (m_bvalid),
+      .o_m_axi_bready  (m_bready),
+      .i_m_axi_bid     (m_bid),
+      .i_m_axi_bresp   (m_bresp),
+      .o_m_axi_arvalid (m_arvalid),
+      .i_m_axi_arready (m_arready),
+      .o_m_axi_arid    (m_arid),
+      .o_m_axi_araddr  (m_araddr),
+      .o_m_axi_arlen   (m_arlen),
+      .o_m_axi_arsize  (m_arsize),
+      .o_m_axi_arburst (m_arburst),
+      .i_m_axi_rvalid  (m_rvalid),
+      .o_m_axi_rready  (m_rready),
+      .i_m_axi_rid     (m_rid),
+      .i_m_axi_rdata   (m_rdata),
+      .i_m_axi_rresp   (m_rresp),
+      .i_m_axi_rlast   (m_rlast),
+      .i_s_axi_awvalid (s_awvalid),
+      .o_s_axi_awready (s_awready),
+      .i_s_axi_awid    (s_awid),
+      .i_s_axi_awaddr  (s_awaddr),
+      .i_s_axi_awlen   (s_awlen),
+      .i_s_axi_awsize  (s_awsize),
+      .i_s_axi_awburst (s_awburst),
+      .i_s_axi_wvalid  (s_wvalid),
+      .o_s_axi_wready  (s_wready),
+      .i_s_axi_wdata   (s_wdata),
+      .i_s_axi_wstrb   (s_wstrb),
+      .i_s_axi_wlast   (s_wlast),
+      .o_s_axi_bvalid  (s_bvalid),
+      .i_s_axi_bready  (s_bready),
+      .o_s_axi_bid     (s_bid),
+      .o_s_axi_bresp   (s_bresp),
+      .i_s_axi_arvalid (s_arvalid),
+      .o_s_axi_arready (s_arready),
+      .i_s_axi_arid    (s_arid),
+      .i_s_axi_araddr  (s_araddr),
+      .i_s_axi_arlen   (s_arlen),
+      .i_s_axi_arsize  (s_arsize),
+      .i_s_axi_arburst (s_arburst),
+      .o_s_axi_rvalid  (s_rvalid),
+      .i_s_axi_rready  (s_rready),
+      .o_s_axi_rid     (s_rid),
+      .o_s_axi_rdata   (s_rdata),
+      .o_s_axi_rresp   (s_rresp),
+      .o_s_axi_rlast   (s_rlast),
+      .o_irq           (irq),
+      .o_phy_cmd_valid (phy_cmd_valid),
+      .o_phy_cmd       (phy_cmd),
+      .o_phy_wr_valid  (phy_wr_valid),
+      .o_phy_wr_data   (phy_wr_data),
+      .o_phy_wr_mask   (phy_wr_mask),
+      .i_phy_rd_valid  (phy_rd_valid),
+      .i_phy_rd_tag    (phy_rd_tag),
+      .i_phy_rd_data   (phy_rd_data)
   );
 
   // ==========================================================================
   // Bus models
   // ==========================================================================
   evn_axil_master #(
-    .ADDR_W (AXIL_ADDR_W)
+      .ADDR_W(AXIL_ADDR_W)
   ) u_axil (
-    .i_clk     (clk),
-    .i_rst_n   (rst_n),
-    .o_awvalid (axil_awvalid),
-    .i_awready (axil_awready),
-    .o_awaddr  (axil_awaddr),
-    .o_wvalid  (axil_wvalid),
-    .i_wready  (axil_wready),
-    .o_wdata   (axil_wdata),
-    .o_wstrb   (axil_wstrb),
-    .i_bvalid  (axil_bvalid),
-    .o_bready  (axil_bready),
-    .i_bresp   (axil_bresp),
-    .o_arvalid (axil_arvalid),
-    .i_arready (axil_arready),
-    .o_araddr  (axil_araddr),
-    .i_rvalid  (axil_rvalid),
-    .o_rready  (axil_rready),
-    .i_rdata   (axil_rdata),
-    .i_rresp   (axil_rresp)
+      .i_clk    (clk),
+      .i_rst_n  (rst_n),
+      .o_awvalid(axil_awvalid),
+      .i_awready(axil_awready),
+      .o_awaddr (axil_awaddr),
+      .o_wvalid (axil_wvalid),
+      .i_wready (axil_wready),
+      .o_wdata  (axil_wdata),
+      .o_wstrb  (axil_wstrb),
+      .i_bvalid (axil_bvalid),
+      .o_bready (axil_bready),
+      .i_bresp  (axil_bresp),
+      .o_arvalid(axil_arvalid),
+      .i_arready(axil_arready),
+      .o_araddr (axil_araddr),
+      .i_rvalid (axil_rvalid),
+      .o_rready (axil_rready),
+      .i_rdata  (axil_rdata),
+      .i_rresp  (axil_rresp)
   );
 
   evn_axi_host_mem #(
-    .ID_W   (AXI_ID_W),
-    .ADDR_W (HOST_ADDR_W)
+      .ID_W  (AXI_ID_W),
+      .ADDR_W(HOST_ADDR_W)
   ) u_host (
-    .i_clk     (clk),
-    .i_rst_n   (rst_n),
-    .i_awvalid (m_awvalid),
-    .o_awready (m_awready),
-    .i_awid    (m_awid),
-    .i_awaddr  (m_awaddr),
-    .i_awlen   (m_awlen),
-    .i_awsize  (m_awsize),
-    .i_awburst (m_awburst),
-    .i_wvalid  (m_wvalid),
-    .o_wready  (m_wready),
-    .i_wdata   (m_wdata),
-    .i_wstrb   (m_wstrb),
-    .i_wlast   (m_wlast),
-    .o_bvalid  (m_bvalid),
-    .i_bready  (m_bready),
-    .o_bid     (m_bid),
-    .o_bresp   (m_bresp),
-    .i_arvalid (m_arvalid),
-    .o_arready (m_arready),
-    .i_arid    (m_arid),
-    .i_araddr  (m_araddr),
-    .i_arlen   (m_arlen),
-    .i_arsize  (m_arsize),
-    .i_arburst (m_arburst),
-    .o_rvalid  (m_rvalid),
-    .i_rready  (m_rready),
-    .o_rid     (m_rid),
-    .o_rdata   (m_rdata),
-    .o_rresp   (m_rresp),
-    .o_rlast   (m_rlast)
+      .i_clk    (clk),
+      .i_rst_n  (rst_n),
+      .i_awvalid(m_awvalid),
+      .o_awready(m_awready),
+      .i_awid   (m_awid),
+      .i_awaddr (m_awaddr),
+      .i_awlen  (m_awlen),
+      .i_awsize (m_awsize),
+      .i_awburst(m_awburst),
+      .i_wvalid (m_wvalid),
+      .o_wready (m_wready),
+      .i_wdata  (m_wdata),
+      .i_wstrb  (m_wstrb),
+      .i_wlast  (m_wlast),
+      .o_bvalid (m_bvalid),
+      .i_bready (m_bready),
+      .o_bid    (m_bid),
+      .o_bresp  (m_bresp),
+      .i_arvalid(m_arvalid),
+      .o_arready(m_arready),
+      .i_arid   (m_arid),
+      .i_araddr (m_araddr),
+      .i_arlen  (m_arlen),
+      .i_arsize (m_arsize),
+      .i_arburst(m_arburst),
+      .o_rvalid (m_rvalid),
+      .i_rready (m_rready),
+      .o_rid    (m_rid),
+      .o_rdata  (m_rdata),
+      .o_rresp  (m_rresp),
+      .o_rlast  (m_rlast)
   );
 
   evn_axi_window_master #(
-    .ID_W   (AXI_ID_W),
-    .ADDR_W (DEV_ADDR_W)
+      .ID_W  (AXI_ID_W),
+      .ADDR_W(DEV_ADDR_W)
   ) u_win (
-    .i_clk     (clk),
-    .i_rst_n   (rst_n),
-    .o_awvalid (s_awvalid),
-    .i_awready (s_awready),
-    .o_awid    (s_awid),
-    .o_awaddr  (s_awaddr),
-    .o_awlen   (s_awlen),
-    .o_awsize  (s_awsize),
-    .o_awburst (s_awburst),
-    .o_wvalid  (s_wvalid),
-    .i_wready  (s_wready),
-    .o_wdata   (s_wdata),
-    .o_wstrb   (s_wstrb),
-    .o_wlast   (s_wlast),
-    .i_bvalid  (s_bvalid),
-    .o_bready  (s_bready),
-    .i_bid     (s_bid),
-    .i_bresp   (s_bresp),
-    .o_arvalid (s_arvalid),
-    .i_arready (s_arready),
-    .o_arid    (s_arid),
-    .o_araddr  (s_araddr),
-    .o_arlen   (s_arlen),
-    .o_arsize  (s_arsize),
-    .o_arburst (s_arburst),
-    .i_rvalid  (s_rvalid),
-    .o_rready  (s_rready),
-    .i_rid     (s_rid),
-    .i_rdata   (s_rdata),
-    .i_rresp   (s_rresp),
-    .i_rlast   (s_rlast)
+      .i_clk    (clk),
+      .i_rst_n  (rst_n),
+      .o_awvalid(s_awvalid),
+      .i_awready(s_awready),
+      .o_awid   (s_awid),
+      .o_awaddr (s_awaddr),
+      .o_awlen  (s_awlen),
+      .o_awsize (s_awsize),
+      .o_awburst(s_awburst),
+      .o_wvalid (s_wvalid),
+      .i_wready (s_wready),
+      .o_wdata  (s_wdata),
+      .o_wstrb  (s_wstrb),
+      .o_wlast  (s_wlast),
+      .i_bvalid (s_bvalid),
+      .o_bready (s_bready),
+      .i_bid    (s_bid),
+      .i_bresp  (s_bresp),
+      .o_arvalid(s_arvalid),
+      .i_arready(s_arready),
+      .o_arid   (s_arid),
+      .o_araddr (s_araddr),
+      .o_arlen  (s_arlen),
+      .o_arsize (s_arsize),
+      .o_arburst(s_arburst),
+      .i_rvalid (s_rvalid),
+      .o_rready (s_rready),
+      .i_rid    (s_rid),
+      .i_rdata  (s_rdata),
+      .i_rresp  (s_rresp),
+      .i_rlast  (s_rlast)
   );
 
   // Edges seen in reset; outputs are checked from the second one on, because
@@ -347,54 +347,54 @@ module tb_top
   // ==========================================================================
   // Device models, one per channel
   // ==========================================================================
-  int unsigned     timing_index;
-  int unsigned     timing_value;
-  event            timing_event;
-  longint unsigned ddr_busy[NUM_CHANNELS];
-  int unsigned     ddr_errors[NUM_CHANNELS];
-  longint unsigned ddr_reads[NUM_CHANNELS];
-  longint unsigned ddr_writes[NUM_CHANNELS];
-  longint unsigned ddr_refab[NUM_CHANNELS];
-  longint unsigned ddr_refpb[NUM_CHANNELS];
-  longint unsigned ddr_sre[NUM_CHANNELS];
-  longint unsigned ddr_srx[NUM_CHANNELS];
-  longint unsigned ddr_tck[NUM_CHANNELS];
-  longint          ddr_mrw_tck[NUM_CHANNELS];
-  int              ddr_debt_low[NUM_CHANNELS];
-  int              ddr_debt_high[NUM_CHANNELS];
-  longint unsigned ddr_bank_refresh[NUM_CHANNELS][MAX_BANKS];
+  int unsigned                             timing_index;
+  int unsigned                             timing_value;
+  event                                    timing_event;
+  longint unsigned                         ddr_busy         [NUM_CHANNELS];
+  int unsigned                             ddr_errors       [NUM_CHANNELS];
+  longint unsigned                         ddr_reads        [NUM_CHANNELS];
+  longint unsigned                         ddr_writes       [NUM_CHANNELS];
+  longint unsigned                         ddr_refab        [NUM_CHANNELS];
+  longint unsigned                         ddr_refpb        [NUM_CHANNELS];
+  longint unsigned                         ddr_sre          [NUM_CHANNELS];
+  longint unsigned                         ddr_srx          [NUM_CHANNELS];
+  longint unsigned                         ddr_tck          [NUM_CHANNELS];
+  longint                                  ddr_mrw_tck      [NUM_CHANNELS];
+  int                                      ddr_debt_low     [NUM_CHANNELS];
+  int                                      ddr_debt_high    [NUM_CHANNELS];
+  longint unsigned                         ddr_bank_refresh [NUM_CHANNELS] [MAX_BANKS];
 
   // Refresh events at the PHY, kept from the last clear_refresh_events()
-  int unsigned     refab_at_floor[NUM_CHANNELS];
-  int              sre_debt[NUM_CHANNELS];
-  bit              phy_log_on;
-  longint unsigned phy_wr_log[$];
-  longint unsigned phy_ref_log[$];
+  int unsigned                             refab_at_floor   [NUM_CHANNELS];
+  int                                      sre_debt         [NUM_CHANNELS];
+  bit                                      phy_log_on;
+  longint unsigned                         phy_wr_log       [           $];
+  longint unsigned                         phy_ref_log      [           $];
 
   // The engine's flops still hold their old state at the first edge of a
   // reset, so the devices ignore that one edge. From the second edge on the
   // PHY must be quiet, which a_phy_reset_quiet checks.
-  logic [NUM_CHANNELS-1:0][1:0] device_cmd_valid;
-  logic [NUM_CHANNELS-1:0]      device_wr_valid;
+  logic            [NUM_CHANNELS-1:0][1:0] device_cmd_valid;
+  logic            [NUM_CHANNELS-1:0]      device_wr_valid;
 
   assign device_cmd_valid = (rst_n || reset_edges > 0) ? phy_cmd_valid : '0;
   assign device_wr_valid  = (rst_n || reset_edges > 0) ? phy_wr_valid : '0;
 
   for (genvar c = 0; c < NUM_CHANNELS; c++) begin : g_chan
     evn_ddr_model #(
-      .NUM_BANKS (NUM_BANKS),
-      .CHANNEL   (c)
+        .NUM_BANKS(NUM_BANKS),
+        .CHANNEL  (c)
     ) u_ddr (
-      .i_clk           (clk),
-      .i_rst_n         (rst_n),
-      .i_cmd_valid     (device_cmd_valid[c]),
-      .i_cmd           (phy_cmd[c]),
-      .i_wr_valid      (device_wr_valid[c]),
-      .i_wr_data       (phy_wr_data[c]),
-      .i_wr_mask       (phy_wr_mask[c]),
-      .o_rd_valid      (phy_rd_valid[c]),
-      .o_rd_tag        (phy_rd_tag[c]),
-      .o_rd_data       (phy_rd_data[c])
+        .i_clk      (clk),
+        .i_rst_n    (rst_n),
+        .i_cmd_valid(device_cmd_valid[c]),
+        .i_cmd      (phy_cmd[c]),
+        .i_wr_valid (device_wr_valid[c]),
+        .i_wr_data  (phy_wr_data[c]),
+        .i_wr_mask  (phy_wr_mask[c]),
+        .o_rd_valid (phy_rd_valid[c]),
+        .o_rd_tag   (phy_rd_tag[c]),
+        .o_rd_data  (phy_rd_data[c])
     );
 
     always @(timing_event) u_ddr.set_timing(timing_index, timing_value);
@@ -429,7 +429,8 @@ module tb_top
               CMD_REFAB: begin
                 bit at_floor;
                 at_floor = 1'b0;
-                foreach (u_ddr.debt[b]) if (u_ddr.debt[b] <= evn_ddr_pkg::DEBT_FLOOR) at_floor = 1'b1;
+                foreach (u_ddr.debt[b])
+                if (u_ddr.debt[b] <= evn_ddr_pkg::DEBT_FLOOR) at_floor = 1'b1;
                 if (u_ddr.lag_armed && at_floor) refab_at_floor[c]++;
                 if (phy_log_on && c == 0) phy_ref_log.push_back(cycle);
               end
@@ -460,26 +461,27 @@ module tb_top
   // ==========================================================================
   logic int_enable_shadow;
 
-  a_phy_reset_quiet : assert property (@(posedge clk)
+  a_phy_reset_quiet :
+  assert property (@(posedge clk)
     reset_edges > 0 && !rst_n |-> phy_cmd_valid == '0 && phy_wr_valid == '0)
-    else begin
-      errors++;
-      $error("PHY command or write data valid during reset");
-    end
+  else begin
+    errors++;
+    $error("PHY command or write data valid during reset");
+  end
 
-  a_irq_masked : assert property (@(posedge clk) disable iff (!rst_n)
-    !int_enable_shadow |-> !irq)
-    else begin
-      errors++;
-      $error("interrupt raised with INT_ENABLE clear");
-    end
+  a_irq_masked :
+  assert property (@(posedge clk) disable iff (!rst_n) !int_enable_shadow |-> !irq)
+  else begin
+    errors++;
+    $error("interrupt raised with INT_ENABLE clear");
+  end
 
-  a_irq_reset : assert property (@(posedge clk)
-    reset_edges > 0 && !rst_n |-> !irq)
-    else begin
-      errors++;
-      $error("interrupt high during reset");
-    end
+  a_irq_reset :
+  assert property (@(posedge clk) reset_edges > 0 && !rst_n |-> !irq)
+  else begin
+    errors++;
+    $error("interrupt high during reset");
+  end
 
   `include "tb_env.sv"
   `include "tb_tests.sv"
@@ -501,7 +503,7 @@ module tb_top
     end
 
     always @(posedge clk) begin
-      ddr_returns_owed[c]   = g_chan[c].u_ddr.read_queue.size();
+      ddr_returns_owed[c] = g_chan[c].u_ddr.read_queue.size();
       ddr_early_commands[c] = g_chan[c].u_ddr.command_count[CMD_ACT] +
                               g_chan[c].u_ddr.command_count[CMD_RD] +
                               g_chan[c].u_ddr.command_count[CMD_WR] +
@@ -537,17 +539,44 @@ module tb_top
     end
   end
 
+  // The gap tests' probes read the channel ports, which a netlist renames
+`ifndef EVN_GATES
+  for (genvar c = 0; c < NUM_CHANNELS; c++) begin : g_gap_probe
+    always @(posedge clk) begin
+      for (int b = 0; b < MAX_BANKS; b++) begin
+        gap_device_max[c][b] = (b < NUM_BANKS) ? g_chan[c].u_ddr.max_debt[b] : 0;
+      end
+      if (rst_n && gap_work_mark[c] != 0 && cycle >= gap_work_mark[c] && gap_first_work[c] == 0 &&
+          (u_dut.g_channel[c].u_channel.i_rd_valid === 1'b1 ||
+           u_dut.g_channel[c].u_channel.i_wr_valid === 1'b1)) begin
+        gap_first_work[c] = cycle;
+      end
+    end
+
+    always @(negedge clk) begin
+      if (rst_n && gap_first_work[c] != 0 && gap_first_write[c] == 0) begin
+        for (int slot = 0; slot < 2; slot++) begin
+          if (device_cmd_valid[c][slot] && phy_cmd[c][slot].cmd == CMD_WR)
+            gap_first_write[c] = cycle;
+        end
+      end
+    end
+  end
+`endif
+
   // ==========================================================================
   // Cycle count and watchdog
   // ==========================================================================
   always @(posedge clk) begin
     cycle <= cycle + 1;
     if (cycle >= max_cycles) begin
-      $display("at the watchdog: %0d of %0d jobs checked, host bursts %0d read and %0d written, %0d window writes open",
-               jobs_checked, jobs.size(), u_host.read_bursts, u_host.write_bursts,
-               u_win.writes_posted - u_win.writes_done);
-      $display("host memory: %0d reads and %0d writes unanswered, %0d write beats waiting for an address",
-               u_host.reads_outstanding, u_host.writes_outstanding, u_host.w_data_q.size());
+      $display(
+          "at the watchdog: %0d of %0d jobs checked, host bursts %0d read and %0d written, %0d window writes open",
+          jobs_checked, jobs.size(), u_host.read_bursts, u_host.write_bursts,
+          u_win.writes_posted - u_win.writes_done);
+      $display(
+          "host memory: %0d reads and %0d writes unanswered, %0d write beats waiting for an address",
+          u_host.reads_outstanding, u_host.writes_outstanding, u_host.w_data_q.size());
       if (jobs_checked < jobs.size()) report_stuck_job(jobs[jobs_checked]);
       $fatal(1, "watchdog: no end after %0d cycles", cycle);
     end

@@ -5,99 +5,99 @@
 module evn_cmdarb
   import evn_pkg::*;
 #(
-  parameter int NUM_BANKS = 16
+    parameter int NUM_BANKS = 16
 ) (
-  input  logic                               i_clk,
-  input  logic                               i_rst_n,
-  input  timing_table_t                      i_timing,
-  input  logic                               i_init_start,
-  input  logic [INIT_IDX_W:0]                i_init_len,
-  input  init_entry_t [INIT_DEPTH-1:0]       i_init_seq,
-  output logic                               o_init_done,
-  input  logic                               i_col_valid,
-  input  phy_cmd_t                           i_col,
-  output logic                               o_col_grant,
-  input  logic                               i_row_valid,
-  input  phy_cmd_t                           i_row,
-  output logic                               o_row_grant,
-  input  logic                               i_ref_valid,
-  input  phy_cmd_t                           i_ref,
-  input  logic                               i_ref_forced,
-  output logic                               o_ref_grant,
-  output logic [NUM_BANKS-1:0]               o_rdy_act,
-  output logic [NUM_BANKS-1:0]               o_rdy_pre,
-  output logic [NUM_BANKS-1:0]               o_rdy_rd,
-  output logic [NUM_BANKS-1:0]               o_rdy_wr,
-  output logic [NUM_BANKS-1:0]               o_rdy_refpb,
-  output logic                               o_rdy_refab,
-  input  logic [LINE_W-1:0]                  i_wr_data,
-  input  logic [LINE_BYTES-1:0]              i_wr_mask,
-  output logic [1:0]                         o_issue_valid,
-  output phy_cmd_t [1:0]                     o_issue,
-  output logic                               o_phy_wr_valid,
-  output logic [LINE_W-1:0]                  o_phy_wr_data,
-  output logic [LINE_BYTES-1:0]              o_phy_wr_mask,
-  input  logic                               i_phy_rd_valid,
-  input  logic [ROB_LINE_W-1:0]              i_phy_rd_tag,
-  input  logic [LINE_W-1:0]                  i_phy_rd_data,
-  output logic                               o_rob_wr_valid,
-  output rob_wr_t                            o_rob_wr,
-  output logic                               o_tag_error
+    input  logic                           i_clk,
+    input  logic                           i_rst_n,
+    input  timing_table_t                  i_timing,
+    input  logic                           i_init_start,
+    input  logic          [  INIT_IDX_W:0] i_init_len,
+    input  init_entry_t   [INIT_DEPTH-1:0] i_init_seq,
+    output logic                           o_init_done,
+    input  logic                           i_col_valid,
+    input  phy_cmd_t                       i_col,
+    output logic                           o_col_grant,
+    input  logic                           i_row_valid,
+    input  phy_cmd_t                       i_row,
+    output logic                           o_row_grant,
+    input  logic                           i_ref_valid,
+    input  phy_cmd_t                       i_ref,
+    input  logic                           i_ref_forced,
+    output logic                           o_ref_grant,
+    output logic          [ NUM_BANKS-1:0] o_rdy_act,
+    output logic          [ NUM_BANKS-1:0] o_rdy_pre,
+    output logic          [ NUM_BANKS-1:0] o_rdy_rd,
+    output logic          [ NUM_BANKS-1:0] o_rdy_wr,
+    output logic          [ NUM_BANKS-1:0] o_rdy_refpb,
+    output logic                           o_rdy_refab,
+    input  logic          [    LINE_W-1:0] i_wr_data,
+    input  logic          [LINE_BYTES-1:0] i_wr_mask,
+    output logic          [           1:0] o_issue_valid,
+    output phy_cmd_t      [           1:0] o_issue,
+    output logic                           o_phy_wr_valid,
+    output logic          [    LINE_W-1:0] o_phy_wr_data,
+    output logic          [LINE_BYTES-1:0] o_phy_wr_mask,
+    input  logic                           i_phy_rd_valid,
+    input  logic          [ROB_LINE_W-1:0] i_phy_rd_tag,
+    input  logic          [    LINE_W-1:0] i_phy_rd_data,
+    output logic                           o_rob_wr_valid,
+    output rob_wr_t                        o_rob_wr,
+    output logic                           o_tag_error
 );
 
-  localparam int BANK_IDX_W     = $clog2(NUM_BANKS);
-  localparam int BA_USED_W      = BANK_IDX_W - BG_W;
+  localparam int BANK_IDX_W = $clog2(NUM_BANKS);
+  localparam int BA_USED_W = BANK_IDX_W - BG_W;
   localparam int INFLIGHT_DEPTH = 64;
-  localparam int OFFERS         = 3;
-  localparam int OFFER_COL      = 0;
-  localparam int OFFER_ROW      = 1;
-  localparam int OFFER_REF      = 2;
-  localparam int CMD_KINDS      = 1 << $bits(cmd_e);
+  localparam int OFFERS = 3;
+  localparam int OFFER_COL = 0;
+  localparam int OFFER_ROW = 1;
+  localparam int OFFER_REF = 2;
+  localparam int CMD_KINDS = 1 << $bits(cmd_e);
 
   // ==========================================================================
   // Timers and legality
   // ==========================================================================
-  logic [1:0][NUM_BANKS-1:0] legal_act;
-  logic [1:0][NUM_BANKS-1:0] legal_pre;
-  logic [1:0][NUM_BANKS-1:0] legal_rd;
-  logic [1:0][NUM_BANKS-1:0] legal_wr;
-  logic [1:0][NUM_BANKS-1:0] legal_refpb;
-  logic [1:0]                legal_preab;
-  logic [1:0]                legal_refab;
-  logic [1:0]                legal_sre;
-  logic [1:0]                legal_srx;
-  logic [1:0]                legal_pde;
-  logic [1:0]                legal_pdx;
-  logic                      act_pair;
-  logic [NUM_BANKS-1:0]      bank_open;
-  logic [1:0][CMD_KINDS-1:0]       issue_kind;
-  logic [1:0][NUM_BANKS-1:0]       issue_bank;
-  logic [1:0][NUM_BANK_GROUPS-1:0] issue_group;
+  logic [          1:0][      NUM_BANKS-1:0] legal_act;
+  logic [          1:0][      NUM_BANKS-1:0] legal_pre;
+  logic [          1:0][      NUM_BANKS-1:0] legal_rd;
+  logic [          1:0][      NUM_BANKS-1:0] legal_wr;
+  logic [          1:0][      NUM_BANKS-1:0] legal_refpb;
+  logic [          1:0]                      legal_preab;
+  logic [          1:0]                      legal_refab;
+  logic [          1:0]                      legal_sre;
+  logic [          1:0]                      legal_srx;
+  logic [          1:0]                      legal_pde;
+  logic [          1:0]                      legal_pdx;
+  logic                                      act_pair;
+  logic [NUM_BANKS-1:0]                      bank_open;
+  logic [          1:0][      CMD_KINDS-1:0] issue_kind;
+  logic [          1:0][      NUM_BANKS-1:0] issue_bank;
+  logic [          1:0][NUM_BANK_GROUPS-1:0] issue_group;
 
   evn_cmdarb_timers #(
-    .NUM_BANKS (NUM_BANKS)
+      .NUM_BANKS(NUM_BANKS)
   ) u_timers (
-    .i_clk         (i_clk),
-    .i_rst_n       (i_rst_n),
-    .i_timing      (i_timing),
-    .i_issue_valid (o_issue_valid),
-    .i_issue       (o_issue),
-    .i_issue_kind  (issue_kind),
-    .i_issue_bank  (issue_bank),
-    .i_issue_group (issue_group),
-    .o_legal_act   (legal_act),
-    .o_legal_pre   (legal_pre),
-    .o_legal_rd    (legal_rd),
-    .o_legal_wr    (legal_wr),
-    .o_legal_refpb (legal_refpb),
-    .o_legal_preab (legal_preab),
-    .o_legal_refab (legal_refab),
-    .o_legal_sre   (legal_sre),
-    .o_legal_srx   (legal_srx),
-    .o_legal_pde   (legal_pde),
-    .o_legal_pdx   (legal_pdx),
-    .o_act_pair    (act_pair),
-    .o_open        (bank_open)
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_timing     (i_timing),
+      .i_issue_valid(o_issue_valid),
+      .i_issue      (o_issue),
+      .i_issue_kind (issue_kind),
+      .i_issue_bank (issue_bank),
+      .i_issue_group(issue_group),
+      .o_legal_act  (legal_act),
+      .o_legal_pre  (legal_pre),
+      .o_legal_rd   (legal_rd),
+      .o_legal_wr   (legal_wr),
+      .o_legal_refpb(legal_refpb),
+      .o_legal_preab(legal_preab),
+      .o_legal_refab(legal_refab),
+      .o_legal_sre  (legal_sre),
+      .o_legal_srx  (legal_srx),
+      .o_legal_pde  (legal_pde),
+      .o_legal_pdx  (legal_pdx),
+      .o_act_pair   (act_pair),
+      .o_open       (bank_open)
   );
 
   // ==========================================================================
@@ -109,15 +109,15 @@ module evn_cmdarb
   logic     init_done;
 
   evn_cmdarb_init u_init (
-    .i_clk         (i_clk),
-    .i_rst_n       (i_rst_n),
-    .i_start       (i_init_start),
-    .i_len         (i_init_len),
-    .i_seq         (i_init_seq),
-    .o_issue_valid (init_valid),
-    .o_issue       (init_cmd),
-    .o_running     (init_running),
-    .o_done        (init_done)
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_start      (i_init_start),
+      .i_len        (i_init_len),
+      .i_seq        (i_init_seq),
+      .o_issue_valid(init_valid),
+      .o_issue      (init_cmd),
+      .o_running    (init_running),
+      .o_done       (init_done)
   );
 
   assign o_init_done = init_done;
@@ -129,30 +129,30 @@ module evn_cmdarb
   logic rd_issue;
 
   evn_cmdarb_rdcap #(
-    .INFLIGHT_DEPTH (INFLIGHT_DEPTH)
+      .INFLIGHT_DEPTH(INFLIGHT_DEPTH)
   ) u_rdcap (
-    .i_clk          (i_clk),
-    .i_rst_n        (i_rst_n),
-    .i_rd_issue     (rd_issue),
-    .i_rd_tag       (i_col.tag),
-    .o_rd_space     (rd_space),
-    .i_phy_rd_valid (i_phy_rd_valid),
-    .i_phy_rd_tag   (i_phy_rd_tag),
-    .i_phy_rd_data  (i_phy_rd_data),
-    .o_rob_wr_valid (o_rob_wr_valid),
-    .o_rob_wr       (o_rob_wr),
-    .o_tag_error    (o_tag_error)
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_rd_issue    (rd_issue),
+      .i_rd_tag      (i_col.tag),
+      .o_rd_space    (rd_space),
+      .i_phy_rd_valid(i_phy_rd_valid),
+      .i_phy_rd_tag  (i_phy_rd_tag),
+      .i_phy_rd_data (i_phy_rd_data),
+      .o_rob_wr_valid(o_rob_wr_valid),
+      .o_rob_wr      (o_rob_wr),
+      .o_tag_error   (o_tag_error)
   );
 
   // ==========================================================================
   // Offer legality, each command alone
   // ==========================================================================
-  phy_cmd_t [OFFERS-1:0]             offer;
-  logic [OFFERS-1:0]                 offer_valid;
-  logic [OFFERS-1:0][BANK_IDX_W-1:0] offer_bank;
-  logic [OFFERS-1:0]                 offer_solo;
-  logic [OFFERS-1:0]                 offer_activate;
-  logic [OFFERS-1:0][1:0]            offer_legal;
+  phy_cmd_t [OFFERS-1:0]                 offer;
+  logic     [OFFERS-1:0]                 offer_valid;
+  logic     [OFFERS-1:0][BANK_IDX_W-1:0] offer_bank;
+  logic     [OFFERS-1:0]                 offer_solo;
+  logic     [OFFERS-1:0]                 offer_activate;
+  logic     [OFFERS-1:0][           1:0] offer_legal;
 
   assign offer[OFFER_COL]       = i_col;
   assign offer[OFFER_ROW]       = i_row;
@@ -248,7 +248,7 @@ module evn_cmdarb
       logic [1:0] k;
       logic       fit0;
       logic       fit1;
-      k    = rank_of[r];
+      k = rank_of[r];
       fit0 = offer_valid[k] && offer_legal[k][0] && !taken[0]
              && (!taken[1] || pair_ok[k][holder[1]]);
       fit1 = offer_valid[k] && offer_legal[k][1] && !taken[1]
@@ -312,8 +312,8 @@ module evn_cmdarb
     for (int s = 0; s < 2; s++) begin
       for (int k = 0; k < OFFERS; k++) begin
         if (grant[k] && (grant_slot[k] == 1'(s))) begin
-          issue_kind[s]  |= offer_kind[k];
-          issue_bank[s]  |= offer_bank_hit[k];
+          issue_kind[s] |= offer_kind[k];
+          issue_bank[s] |= offer_bank_hit[k];
           issue_group[s] |= offer_group_hit[k];
         end
       end
@@ -363,54 +363,61 @@ module evn_cmdarb
   logic timer_violation;
 
   evn_cmdarb_check #(
-    .NUM_BANKS (NUM_BANKS)
+      .NUM_BANKS(NUM_BANKS)
   ) u_check (
-    .i_clk         (i_clk),
-    .i_rst_n       (i_rst_n),
-    .i_timing      (i_timing),
-    .i_checked     (init_done),
-    .i_issue_valid (o_issue_valid),
-    .i_issue       (o_issue),
-    .o_violation   (timer_violation)
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_timing     (i_timing),
+      .i_checked    (init_done),
+      .i_issue_valid(o_issue_valid),
+      .i_issue      (o_issue),
+      .o_violation  (timer_violation)
   );
 
   // every issued command meets every timer
-  a_timers: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    !timer_violation);
+  a_timers :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !timer_violation);
 
   // one data burst per cycle
-  a_one_column: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  a_one_column :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     !(o_issue_valid[0] && o_issue_valid[1]
       && (o_issue[0].cmd inside {CMD_RD, CMD_WR})
       && (o_issue[1].cmd inside {CMD_RD, CMD_WR})));
 
   // grants need offers and two grants need two slots
-  a_grant_offer: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  a_grant_offer :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (o_col_grant |-> i_col_valid) and (o_row_grant |-> i_row_valid)
       and (o_ref_grant |-> i_ref_valid));
-  a_grant_slots: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    $countones(grant) <= 2);
-  a_grant_type: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  a_grant_slots :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $countones(grant) <= 2);
+  a_grant_type :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (o_col_grant |-> i_col.cmd inside {CMD_RD, CMD_WR})
       and (o_row_grant |-> i_row.cmd inside {CMD_ACT, CMD_PRE}));
 
   // nothing but the init sequence before it is done
-  a_init_first: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  a_init_first :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     !init_done |-> (grant == '0) && (o_rdy_act == '0) && !o_rdy_refab);
-  a_init_alone: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    init_running |-> (grant == '0));
+  a_init_alone :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) init_running |-> (grant == '0));
 
   // column commands go to open banks
-  a_col_open: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  a_col_open :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_col_grant |-> bank_open[offer_bank[OFFER_COL]]);
 
   // a forced refresh that is legal in slot 0 goes out at once
-  a_forced_first: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  a_forced_first :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     offer_valid[OFFER_REF] && i_ref_forced && offer_legal[OFFER_REF][0]
       |-> o_ref_grant);
 
   // write data follows its WR
-  a_wr_data: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  a_wr_data :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (o_col_grant && i_col.cmd == CMD_WR) |=> o_phy_wr_valid);
 `endif
 

@@ -5,21 +5,21 @@
 module evn_cmdarb_check
   import evn_pkg::*;
 #(
-  parameter int NUM_BANKS = 16
+    parameter int NUM_BANKS = 16
 ) (
-  input  logic           i_clk,
-  input  logic           i_rst_n,
-  input  timing_table_t  i_timing,
-  input  logic           i_checked,
-  input  logic [1:0]     i_issue_valid,
-  input  phy_cmd_t [1:0] i_issue,
-  output logic           o_violation
+    input  logic                i_clk,
+    input  logic                i_rst_n,
+    input  timing_table_t       i_timing,
+    input  logic                i_checked,
+    input  logic          [1:0] i_issue_valid,
+    input  phy_cmd_t      [1:0] i_issue,
+    output logic                o_violation
 );
 
 `ifndef SYNTHESIS
-  localparam int  BANK_IDX_W = $clog2(NUM_BANKS);
-  localparam int  BA_USED_W  = BANK_IDX_W - BG_W;
-  localparam longint NEVER   = -64'sd100000;
+  localparam int BANK_IDX_W = $clog2(NUM_BANKS);
+  localparam int BA_USED_W = BANK_IDX_W - BG_W;
+  localparam longint NEVER = -64'sd100000;
 
   // ==========================================================================
   // Command history in device clocks
@@ -48,11 +48,11 @@ module evn_cmdarb_check
     bit     self_refresh;
   } history_t;
 
-  history_t history_r;
-  history_t history_nxt;
-  longint   cycle_r;
-  logic     violation;
-  logic [1:0] bad_slot;
+  history_t       history_r;
+  history_t       history_nxt;
+  longint         cycle_r;
+  logic           violation;
+  logic     [1:0] bad_slot;
 
   function automatic longint tv(input timing_e index);
     return longint'(i_timing[index][TIMER_W-1:0]);
@@ -92,12 +92,12 @@ module evn_cmdarb_check
   // Check and record, slot 0 first
   // ==========================================================================
   always_comb begin
-    longint                t;
-    cmd_e                  cmd;
-    logic                  ap;
-    logic [BANK_IDX_W-1:0] b;
-    logic [BG_W-1:0]       g;
-    bit                    bad;
+    longint                  t;
+    cmd_e                    cmd;
+    logic                    ap;
+    logic   [BANK_IDX_W-1:0] b;
+    logic   [      BG_W-1:0] g;
+    bit                      bad;
 
     history_nxt = history_r;
     bad_slot    = '0;
@@ -144,8 +144,8 @@ module evn_cmdarb_check
               history_nxt.act[b]  = t;
               history_nxt.open[b] = 1'b1;
             end else begin
-              history_nxt.refpb[b]   = t;
-              history_nxt.refpb_any  = t;
+              history_nxt.refpb[b]  = t;
+              history_nxt.refpb_any = t;
             end
           end
           CMD_RD, CMD_WR: begin
@@ -153,10 +153,13 @@ module evn_cmdarb_check
             if (t - history_nxt.act[b] < tv(T_RCD)) bad = 1'b1;
             for (int k = 0; k < NUM_BANK_GROUPS; k++) begin
               if (cmd == CMD_RD) begin
-                if (t - history_nxt.rd_group[k] < tv((BG_W'(k) == g) ? T_CCD_L : T_CCD_S)) bad = 1'b1;
-                if (t - history_nxt.wr_group[k] < tv((BG_W'(k) == g) ? T_WTR_L : T_WTR_S)) bad = 1'b1;
+                if (t - history_nxt.rd_group[k] < tv((BG_W'(k) == g) ? T_CCD_L : T_CCD_S))
+                  bad = 1'b1;
+                if (t - history_nxt.wr_group[k] < tv((BG_W'(k) == g) ? T_WTR_L : T_WTR_S))
+                  bad = 1'b1;
               end else begin
-                if (t - history_nxt.wr_group[k] < tv((BG_W'(k) == g) ? T_CCD_L : T_CCD_S)) bad = 1'b1;
+                if (t - history_nxt.wr_group[k] < tv((BG_W'(k) == g) ? T_CCD_L : T_CCD_S))
+                  bad = 1'b1;
               end
             end
             if (cmd == CMD_WR && t - history_nxt.rd_any < tv(T_RTW)) bad = 1'b1;
@@ -251,8 +254,7 @@ module evn_cmdarb_check
     for (int s = 0; s < 2; s++) begin
       if (i_rst_n && bad_slot[s]) begin
         $error("timer broken by %s in slot %0d, bg %0d ba %0d, device clock %0d",
-               i_issue[s].cmd.name(), s, i_issue[s].bg, i_issue[s].ba,
-               2 * cycle_r + longint'(s));
+               i_issue[s].cmd.name(), s, i_issue[s].bg, i_issue[s].ba, 2 * cycle_r + longint'(s));
       end
     end
   end

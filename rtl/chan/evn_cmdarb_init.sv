@@ -5,15 +5,15 @@
 module evn_cmdarb_init
   import evn_pkg::*;
 (
-  input  logic                         i_clk,
-  input  logic                         i_rst_n,
-  input  logic                         i_start,
-  input  logic [INIT_IDX_W:0]          i_len,
-  input  init_entry_t [INIT_DEPTH-1:0] i_seq,
-  output logic                         o_issue_valid,
-  output phy_cmd_t                     o_issue,
-  output logic                         o_running,
-  output logic                         o_done
+    input  logic                         i_clk,
+    input  logic                         i_rst_n,
+    input  logic                         i_start,
+    input  logic        [  INIT_IDX_W:0] i_len,
+    input  init_entry_t [INIT_DEPTH-1:0] i_seq,
+    output logic                         o_issue_valid,
+    output phy_cmd_t                     o_issue,
+    output logic                         o_running,
+    output logic                         o_done
 );
 
   localparam int DELAY_W = 16;
@@ -24,23 +24,23 @@ module evn_cmdarb_init
     INIT_DONE = 2'd2
   } init_state_e;
 
-  init_state_e           state_r;
-  init_state_e           state_nxt;
-  logic [INIT_IDX_W:0]   index_r;
-  logic [INIT_IDX_W:0]   index_nxt;
-  logic [INIT_IDX_W:0]   last_r;
-  logic [INIT_IDX_W:0]   last_nxt;
-  logic [DELAY_W-1:0]    wait_r;
-  logic [DELAY_W-1:0]    wait_nxt;
-  init_entry_t           entry;
-  logic                  fire;
-  logic [DELAY_W:0]      delay_cycles;
+  init_state_e                state_r;
+  init_state_e                state_nxt;
+  logic        [INIT_IDX_W:0] index_r;
+  logic        [INIT_IDX_W:0] index_nxt;
+  logic        [INIT_IDX_W:0] last_r;
+  logic        [INIT_IDX_W:0] last_nxt;
+  logic        [ DELAY_W-1:0] wait_r;
+  logic        [ DELAY_W-1:0] wait_nxt;
+  init_entry_t                entry;
+  logic                       fire;
+  logic        [   DELAY_W:0] delay_cycles;
 
   // ==========================================================================
   // Sequencer
   // ==========================================================================
   assign entry = i_seq[index_r[INIT_IDX_W-1:0]];
-  assign fire  = (state_r == INIT_RUN) && (wait_r == '0) && (index_r != last_r);
+  assign fire = (state_r == INIT_RUN) && (wait_r == '0) && (index_r != last_r);
 
   // Delay in engine cycles, rounded up, at least one
   assign delay_cycles = ({1'b0, entry.delay} + (DELAY_W + 1)'(1)) >> 1;
@@ -56,7 +56,7 @@ module evn_cmdarb_init
         if (i_start) begin
           state_nxt = INIT_RUN;
           index_nxt = '0;
-          wait_nxt  = '0;
+          wait_nxt = '0;
           last_nxt  = (i_len > (INIT_IDX_W + 1)'(INIT_DEPTH)) ?
                       (INIT_IDX_W + 1)'(INIT_DEPTH) : i_len;
         end
@@ -116,12 +116,13 @@ module evn_cmdarb_init
   // Assertions
   // ==========================================================================
 `ifndef SYNTHESIS
-  a_index_bound: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  a_index_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     index_r <= last_r && int'(last_r) <= INIT_DEPTH);
-  a_done_stays: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_done |=> o_done);
-  a_issue_running: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_issue_valid |-> o_running);
+  a_done_stays :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_done |=> o_done);
+  a_issue_running :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_issue_valid |-> o_running);
 `endif
 
 endmodule

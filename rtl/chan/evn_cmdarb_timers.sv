@@ -5,36 +5,36 @@
 module evn_cmdarb_timers
   import evn_pkg::*;
 #(
-  parameter int NUM_BANKS = 16,
-  parameter int CMD_KINDS = 1 << $bits(cmd_e)
+    parameter int NUM_BANKS = 16,
+    parameter int CMD_KINDS = 1 << $bits(cmd_e)
 ) (
-  input  logic                            i_clk,
-  input  logic                            i_rst_n,
-  input  timing_table_t                   i_timing,
-  input  logic [1:0]                      i_issue_valid,
-  input  phy_cmd_t [1:0]                  i_issue,
-  input  logic [1:0][CMD_KINDS-1:0]       i_issue_kind,
-  input  logic [1:0][NUM_BANKS-1:0]       i_issue_bank,
-  input  logic [1:0][NUM_BANK_GROUPS-1:0] i_issue_group,
-  output logic [1:0][NUM_BANKS-1:0]       o_legal_act,
-  output logic [1:0][NUM_BANKS-1:0]       o_legal_pre,
-  output logic [1:0][NUM_BANKS-1:0]       o_legal_rd,
-  output logic [1:0][NUM_BANKS-1:0]       o_legal_wr,
-  output logic [1:0][NUM_BANKS-1:0]       o_legal_refpb,
-  output logic [1:0]                      o_legal_preab,
-  output logic [1:0]                      o_legal_refab,
-  output logic [1:0]                      o_legal_sre,
-  output logic [1:0]                      o_legal_srx,
-  output logic [1:0]                      o_legal_pde,
-  output logic [1:0]                      o_legal_pdx,
-  output logic                            o_act_pair,
-  output logic [NUM_BANKS-1:0]            o_open
+    input  logic                                               i_clk,
+    input  logic                                               i_rst_n,
+    input  timing_table_t                                      i_timing,
+    input  logic          [          1:0]                      i_issue_valid,
+    input  phy_cmd_t      [          1:0]                      i_issue,
+    input  logic          [          1:0][      CMD_KINDS-1:0] i_issue_kind,
+    input  logic          [          1:0][      NUM_BANKS-1:0] i_issue_bank,
+    input  logic          [          1:0][NUM_BANK_GROUPS-1:0] i_issue_group,
+    output logic          [          1:0][      NUM_BANKS-1:0] o_legal_act,
+    output logic          [          1:0][      NUM_BANKS-1:0] o_legal_pre,
+    output logic          [          1:0][      NUM_BANKS-1:0] o_legal_rd,
+    output logic          [          1:0][      NUM_BANKS-1:0] o_legal_wr,
+    output logic          [          1:0][      NUM_BANKS-1:0] o_legal_refpb,
+    output logic          [          1:0]                      o_legal_preab,
+    output logic          [          1:0]                      o_legal_refab,
+    output logic          [          1:0]                      o_legal_sre,
+    output logic          [          1:0]                      o_legal_srx,
+    output logic          [          1:0]                      o_legal_pde,
+    output logic          [          1:0]                      o_legal_pdx,
+    output logic                                               o_act_pair,
+    output logic          [NUM_BANKS-1:0]                      o_open
 );
 
   localparam int BANK_IDX_W = $clog2(NUM_BANKS);
-  localparam int BA_USED_W  = BANK_IDX_W - BG_W;
-  localparam int CNT_W      = TIMER_W + 1;
-  localparam int FAW_ACTS   = 4;
+  localparam int BA_USED_W = BANK_IDX_W - BG_W;
+  localparam int CNT_W = TIMER_W + 1;
+  localparam int FAW_ACTS = 4;
 
   typedef logic [CNT_W-1:0] cnt_t;
 
@@ -73,8 +73,8 @@ module evn_cmdarb_timers
   // span_r[s][p] is parameter p seen from the next cycle's slot 0 for a
   // command issued in slot s, which keeps adders off the grant path.
   logic [1:0][TIMING_COUNT-1:0][CNT_W-1:0] span_r;
-  logic [1:0][CNT_W-1:0]                   rd_ap_span_r;
-  logic [1:0][CNT_W-1:0]                   wr_ap_span_r;
+  logic [1:0][       CNT_W-1:0]            rd_ap_span_r;
+  logic [1:0][       CNT_W-1:0]            wr_ap_span_r;
   cnt_t                                    trp_r;
   logic                                    rrd_short_r;
 
@@ -92,10 +92,12 @@ module evn_cmdarb_timers
         end
       end
       for (int s = 0; s < 2; s++) begin
-        rd_ap_span_r[s] <= sat_span(cnt_t'(i_timing[T_RTP][TIMER_W-1:0])
-                                    + cnt_t'(i_timing[T_RP][TIMER_W-1:0]), s);
-        wr_ap_span_r[s] <= sat_span(cnt_t'(i_timing[T_WR][TIMER_W-1:0])
-                                    + cnt_t'(i_timing[T_RP][TIMER_W-1:0]), s);
+        rd_ap_span_r[s] <= sat_span(
+            cnt_t'(i_timing[T_RTP][TIMER_W-1:0]) + cnt_t'(i_timing[T_RP][TIMER_W-1:0]), s
+        );
+        wr_ap_span_r[s] <= sat_span(
+            cnt_t'(i_timing[T_WR][TIMER_W-1:0]) + cnt_t'(i_timing[T_RP][TIMER_W-1:0]), s
+        );
       end
       trp_r       <= cnt_t'(i_timing[T_RP][TIMER_W-1:0]);
       rrd_short_r <= (i_timing[T_RRD][TIMER_W-1:0] <= TIMER_W'(1));
@@ -159,46 +161,46 @@ module evn_cmdarb_timers
   // of each slot with its bank and apply them in the next cycle, taking the
   // larger of the limit and the stepped count, so the issued commands only
   // select a limit per slot and reach no bank decode or compare.
-  cnt_t [NUM_BANKS-1:0]       act_wait_r;
-  cnt_t [NUM_BANKS-1:0]       act_limit;
-  cnt_t [NUM_BANKS-1:0]       act_now;
-  cnt_t [NUM_BANKS-1:0]       col_wait_r;
-  cnt_t [NUM_BANKS-1:0]       col_limit;
-  cnt_t [NUM_BANKS-1:0]       col_now;
-  cnt_t [NUM_BANKS-1:0]       pre_wait_r;
-  cnt_t [NUM_BANKS-1:0]       pre_limit;
-  cnt_t [NUM_BANKS-1:0]       pre_now;
-  cnt_t [NUM_BANKS-1:0]       ap_base;
-  logic [NUM_BANKS-1:0]       open_r;
-  logic [NUM_BANKS-1:0]       open_nxt;
-  cnt_t                       trp_prev_r;
+  cnt_t [NUM_BANKS-1:0]                 act_wait_r;
+  cnt_t [NUM_BANKS-1:0]                 act_limit;
+  cnt_t [NUM_BANKS-1:0]                 act_now;
+  cnt_t [NUM_BANKS-1:0]                 col_wait_r;
+  cnt_t [NUM_BANKS-1:0]                 col_limit;
+  cnt_t [NUM_BANKS-1:0]                 col_now;
+  cnt_t [NUM_BANKS-1:0]                 pre_wait_r;
+  cnt_t [NUM_BANKS-1:0]                 pre_limit;
+  cnt_t [NUM_BANKS-1:0]                 pre_now;
+  cnt_t [NUM_BANKS-1:0]                 ap_base;
+  logic [NUM_BANKS-1:0]                 open_r;
+  logic [NUM_BANKS-1:0]                 open_nxt;
+  cnt_t                                 trp_prev_r;
 
   // Limits of each slot
-  logic [1:0]                 act_set;
-  logic [1:0]                 act_set_r;
-  logic [1:0]                 all_set;
-  logic [1:0]                 all_set_r;
-  logic [1:0]                 ap_set;
-  logic [1:0]                 ap_set_r;
-  logic [1:0]                 col_set;
-  logic [1:0]                 col_set_r;
-  logic [1:0]                 pre_set;
-  logic [1:0]                 pre_set_r;
-  logic [1:0][BANK_IDX_W-1:0] set_bank_r;
-  cnt_t [1:0]                 act_span;
-  cnt_t [1:0]                 act_span_r;
-  cnt_t [1:0]                 col_span_r;
-  cnt_t [1:0]                 pre_span;
-  cnt_t [1:0]                 pre_span_r;
+  logic [          1:0]                 act_set;
+  logic [          1:0]                 act_set_r;
+  logic [          1:0]                 all_set;
+  logic [          1:0]                 all_set_r;
+  logic [          1:0]                 ap_set;
+  logic [          1:0]                 ap_set_r;
+  logic [          1:0]                 col_set;
+  logic [          1:0]                 col_set_r;
+  logic [          1:0]                 pre_set;
+  logic [          1:0]                 pre_set_r;
+  logic [          1:0][BANK_IDX_W-1:0] set_bank_r;
+  cnt_t [          1:0]                 act_span;
+  cnt_t [          1:0]                 act_span_r;
+  cnt_t [          1:0]                 col_span_r;
+  cnt_t [          1:0]                 pre_span;
+  cnt_t [          1:0]                 pre_span_r;
 
   always_comb begin
     for (int s = 0; s < 2; s++) begin
       logic ap;
-      ap         = i_issue[s].ap;
+      ap = i_issue[s].ap;
       act_set[s] = slot_act[s] || slot_pre[s] || slot_refpb[s]
                    || ((slot_rd[s] || slot_wr[s]) && ap);
       all_set[s] = slot_preab[s] || slot_refab[s];
-      ap_set[s]  = (slot_rd[s] || slot_wr[s]) && ap;
+      ap_set[s] = (slot_rd[s] || slot_wr[s]) && ap;
       col_set[s] = slot_act[s];
       pre_set[s] = slot_act[s] || slot_rd[s] || slot_wr[s];
 
@@ -273,8 +275,8 @@ module evn_cmdarb_timers
         if ((act_set_r[s] && (set_bank_r[s] == BANK_IDX_W'(b))) || all_set_r[s]) begin
           // The auto-precharge waited for every PRE limit of the bank that
           // was known when it issued, which the stepped count now holds.
-          act_limit[b] = ap_set_r[s] ? maxc(act_span_r[s], pre_wait_r[b] + trp_prev_r)
-                                     : act_span_r[s];
+          act_limit[b] = ap_set_r[s] ? maxc(act_span_r[s], pre_wait_r[b] + trp_prev_r) :
+              act_span_r[s];
         end
         if (col_set_r[s] && (set_bank_r[s] == BANK_IDX_W'(b))) begin
           col_limit[b] = col_span_r[s];
@@ -342,20 +344,20 @@ module evn_cmdarb_timers
   // ==========================================================================
   // Rank timers
   // ==========================================================================
-  cnt_t                      rrd_wait_r;
-  cnt_t                      rrd_wait_nxt;
-  cnt_t                      pbr_wait_r;
-  cnt_t                      pbr_wait_nxt;
-  cnt_t                      pb_end_r;
-  cnt_t                      pb_end_nxt;
-  cnt_t                      any_wait_r;
-  cnt_t                      any_wait_nxt;
-  cnt_t                      pwr_wait_r;
-  cnt_t                      pwr_wait_nxt;
-  pwr_e                      pwr_r;
-  pwr_e                      pwr_nxt;
-  cnt_t [FAW_ACTS-1:0]       faw_r;
-  cnt_t [FAW_ACTS-1:0]       faw_nxt;
+  cnt_t                rrd_wait_r;
+  cnt_t                rrd_wait_nxt;
+  cnt_t                pbr_wait_r;
+  cnt_t                pbr_wait_nxt;
+  cnt_t                pb_end_r;
+  cnt_t                pb_end_nxt;
+  cnt_t                any_wait_r;
+  cnt_t                any_wait_nxt;
+  cnt_t                pwr_wait_r;
+  cnt_t                pwr_wait_nxt;
+  pwr_e                pwr_r;
+  pwr_e                pwr_nxt;
+  cnt_t [FAW_ACTS-1:0] faw_r;
+  cnt_t [FAW_ACTS-1:0] faw_nxt;
 
   always_comb begin
     rrd_wait_nxt = step(rrd_wait_r);
@@ -419,14 +421,14 @@ module evn_cmdarb_timers
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      act_wait_r  <= '0;
-      col_wait_r  <= '0;
-      pre_wait_r  <= '0;
-      open_r      <= '0;
-      rd_wait_r   <= '0;
-      rd_limit_r  <= '0;
-      wr_wait_r   <= '0;
-      wr_limit_r  <= '0;
+      act_wait_r <= '0;
+      col_wait_r <= '0;
+      pre_wait_r <= '0;
+      open_r     <= '0;
+      rd_wait_r  <= '0;
+      rd_limit_r <= '0;
+      wr_wait_r  <= '0;
+      wr_limit_r <= '0;
       rrd_wait_r <= '0;
       pbr_wait_r <= '0;
       pb_end_r   <= '0;
@@ -440,13 +442,13 @@ module evn_cmdarb_timers
         col_wait_r[b] <= step(col_now[b]);
         pre_wait_r[b] <= step(pre_now[b]);
       end
-      open_r      <= open_nxt;
+      open_r <= open_nxt;
       for (int g = 0; g < NUM_BANK_GROUPS; g++) begin
         rd_wait_r[g] <= step(maxc(rd_wait_r[g], rd_limit_r[g]));
         wr_wait_r[g] <= step(maxc(wr_wait_r[g], wr_limit_r[g]));
       end
-      rd_limit_r  <= rd_limit_nxt;
-      wr_limit_r  <= wr_limit_nxt;
+      rd_limit_r <= rd_limit_nxt;
+      wr_limit_r <= wr_limit_nxt;
       rrd_wait_r <= rrd_wait_nxt;
       pbr_wait_r <= pbr_wait_nxt;
       pb_end_r   <= pb_end_nxt;
@@ -466,22 +468,22 @@ module evn_cmdarb_timers
   // of them is. Those terms come from registers, and the issued commands only
   // select and AND them, which keeps the compares off the issue path.
   // Limits and stepped counters by slot
-  logic [1:0][TIMING_COUNT-1:0][1:0] span_ok;
-  logic [1:0][1:0]                   rd_ap_ok;
-  logic [1:0][1:0]                   wr_ap_ok;
-  logic [NUM_BANKS-1:0][1:0]         act_reach;
-  logic [NUM_BANKS-1:0][1:0]         col_reach;
-  logic [NUM_BANKS-1:0][1:0]         pre_reach;
-  logic [NUM_BANK_GROUPS-1:0][1:0]   rd_reach;
-  logic [NUM_BANK_GROUPS-1:0][1:0]   wr_reach;
-  logic [1:0]                        rrd_reach;
-  logic [1:0]                        pbr_reach;
-  logic [1:0]                        pb_end_reach;
-  logic [1:0]                        any_reach;
-  logic [1:0]                        pwr_reach;
-  logic [FAW_ACTS-1:0][1:0]          faw_slot;
-  logic [1:0]                        faw_reach;
-  logic                              faw_pair_reach;
+  logic [                1:0][TIMING_COUNT-1:0][1:0] span_ok;
+  logic [                1:0][             1:0]      rd_ap_ok;
+  logic [                1:0][             1:0]      wr_ap_ok;
+  logic [      NUM_BANKS-1:0][             1:0]      act_reach;
+  logic [      NUM_BANKS-1:0][             1:0]      col_reach;
+  logic [      NUM_BANKS-1:0][             1:0]      pre_reach;
+  logic [NUM_BANK_GROUPS-1:0][             1:0]      rd_reach;
+  logic [NUM_BANK_GROUPS-1:0][             1:0]      wr_reach;
+  logic [                1:0]                        rrd_reach;
+  logic [                1:0]                        pbr_reach;
+  logic [                1:0]                        pb_end_reach;
+  logic [                1:0]                        any_reach;
+  logic [                1:0]                        pwr_reach;
+  logic [       FAW_ACTS-1:0][             1:0]      faw_slot;
+  logic [                1:0]                        faw_reach;
+  logic                                              faw_pair_reach;
 
   always_comb begin
     for (int s = 0; s < 2; s++) begin
@@ -561,7 +563,7 @@ module evn_cmdarb_timers
         rrd_reach &= span_ok[s][T_RRD];
       end
       if (slot_refpb[s]) begin
-        pbr_reach    &= span_ok[s][T_PBR2PBR];
+        pbr_reach &= span_ok[s][T_PBR2PBR];
         pb_end_reach &= span_ok[s][T_RFCPB];
       end
       if (slot_refab[s]) begin
@@ -626,14 +628,14 @@ module evn_cmdarb_timers
       for (int b = 0; b < NUM_BANKS; b++) begin
         logic [BG_W-1:0] group;
         group = BG_W'(b >> BA_USED_W);
-        legal_act_nxt[s][b]   = common && !open_nxt[b] && act_reach[b][s] && activate;
+        legal_act_nxt[s][b] = common && !open_nxt[b] && act_reach[b][s] && activate;
         legal_refpb_nxt[s][b] = common && !open_nxt[b] && act_reach[b][s] && activate
                                 && pbr_reach[s];
-        legal_pre_nxt[s][b]   = common && open_nxt[b] && pre_reach[b][s];
-        legal_rd_nxt[s][b]    = common && open_nxt[b] && col_reach[b][s] && rd_reach[group][s];
-        legal_wr_nxt[s][b]    = common && open_nxt[b] && col_reach[b][s] && wr_reach[group][s];
+        legal_pre_nxt[s][b] = common && open_nxt[b] && pre_reach[b][s];
+        legal_rd_nxt[s][b] = common && open_nxt[b] && col_reach[b][s] && rd_reach[group][s];
+        legal_wr_nxt[s][b] = common && open_nxt[b] && col_reach[b][s] && wr_reach[group][s];
         all_closed = all_closed && !open_nxt[b] && act_reach[b][s];
-        all_pre    = all_pre && (!open_nxt[b] || pre_reach[b][s]);
+        all_pre = all_pre && (!open_nxt[b] || pre_reach[b][s]);
       end
       legal_preab_nxt[s] = common && pb_end_reach[s] && all_pre;
       legal_refab_nxt[s] = common && all_closed;
@@ -685,29 +687,35 @@ module evn_cmdarb_timers
 `ifndef SYNTHESIS
   // the one-hot selects match the issued fields
   for (genvar s = 0; s < 2; s++) begin : g_select_check
-    a_kind_matches: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    a_kind_matches :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_issue_kind[s] == (i_issue_valid[s] ? CMD_KINDS'(1) << i_issue[s].cmd : '0));
-    a_bank_matches: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    a_bank_matches :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_issue_valid[s] |-> (i_issue_bank[s] == NUM_BANKS'(1) << slot_bank[s])
         && (i_issue_group[s] == NUM_BANK_GROUPS'(1) << i_issue[s].bg));
   end
 
   // one bank command per bank and cycle
-  a_one_per_bank: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  a_one_per_bank :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (i_issue_valid == 2'b11) |-> (slot_bank[0] != slot_bank[1])
       || !((slot_act[0] || slot_pre[0] || slot_rd[0] || slot_wr[0] || slot_refpb[0])
         && (slot_act[1] || slot_pre[1] || slot_rd[1] || slot_wr[1] || slot_refpb[1])));
 
   // legal in slot 0 implies legal in slot 1
-  a_slot_monotonic: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  a_slot_monotonic :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     ((o_legal_act[0] & ~o_legal_act[1]) == '0)
       && ((o_legal_rd[0] & ~o_legal_rd[1]) == '0)
       && ((o_legal_wr[0] & ~o_legal_wr[1]) == '0)
       && ((o_legal_pre[0] & ~o_legal_pre[1]) == '0));
 
   // open state follows the issued commands
-  a_act_opens: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    slot_act[0] |=> open_r[$past(slot_bank[0])]);
+  a_act_opens :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) slot_act[0] |=> open_r[$past(
+      slot_bank[0]
+  )]);
 `endif
 
 endmodule

@@ -5,45 +5,45 @@
 module evn_refresh
   import evn_pkg::*;
 #(
-  parameter int NUM_BANKS = 16
+    parameter int NUM_BANKS = 16
 ) (
-  input  logic                              i_clk,
-  input  logic                              i_rst_n,
-  input  ref_cfg_t                          i_cfg,
-  input  logic [REFI_W-1:0]                 i_trefi,
-  input  logic                              i_init_done,
-  input  logic [NUM_BANKS-1:0]              i_rd_pending,
-  input  logic [NUM_BANKS-1:0]              i_wr_pending,
-  input  logic                              i_drain,
-  input  logic [NUM_BANKS-1:0]              i_bank_busy,
-  input  logic [1:0]                        i_issue_valid,
-  input  phy_cmd_t [1:0]                    i_issue,
-  input  logic [NUM_BANKS-1:0]              i_rdy_refpb,
-  input  logic                              i_rdy_refab,
-  output logic                              o_ref_valid,
-  output phy_cmd_t                          o_ref,
-  output logic                              o_ref_forced,
-  input  logic                              i_ref_grant,
-  output logic [NUM_BANKS-1:0]              o_act_block,
-  output logic [NUM_BANKS-1:0]              o_bank_force,
-  output logic                              o_ev_postponed,
-  output logic                              o_ev_forced,
-  output logic                              o_ev_lag,
-  output logic [NUM_BANKS-1:0][OWED_W-1:0]  o_owed
+    input  logic                                 i_clk,
+    input  logic                                 i_rst_n,
+    input  ref_cfg_t                             i_cfg,
+    input  logic     [   REFI_W-1:0]             i_trefi,
+    input  logic                                 i_init_done,
+    input  logic     [NUM_BANKS-1:0]             i_rd_pending,
+    input  logic     [NUM_BANKS-1:0]             i_wr_pending,
+    input  logic                                 i_drain,
+    input  logic     [NUM_BANKS-1:0]             i_bank_busy,
+    input  logic     [          1:0]             i_issue_valid,
+    input  phy_cmd_t [          1:0]             i_issue,
+    input  logic     [NUM_BANKS-1:0]             i_rdy_refpb,
+    input  logic                                 i_rdy_refab,
+    output logic                                 o_ref_valid,
+    output phy_cmd_t                             o_ref,
+    output logic                                 o_ref_forced,
+    input  logic                                 i_ref_grant,
+    output logic     [NUM_BANKS-1:0]             o_act_block,
+    output logic     [NUM_BANKS-1:0]             o_bank_force,
+    output logic                                 o_ev_postponed,
+    output logic                                 o_ev_forced,
+    output logic                                 o_ev_lag,
+    output logic     [NUM_BANKS-1:0][OWED_W-1:0] o_owed
 );
 
-  localparam int BANK_IDX_W  = $clog2(NUM_BANKS);
+  localparam int BANK_IDX_W = $clog2(NUM_BANKS);
   // Below eight banks one bank-within-group bit is still decoded, so the
   // two-bank build holds both banks in group 0.
-  localparam int BA_USED_W   = (BANK_IDX_W > BG_W) ? BANK_IDX_W - BG_W : 1;
+  localparam int BA_USED_W = (BANK_IDX_W > BG_W) ? BANK_IDX_W - BG_W : 1;
   localparam int BANK_FULL_W = BG_W + BA_USED_W;
-  localparam int LEVEL_W     = OWED_W + 2;
-  localparam int IDLE_W      = 16;
-  localparam int COUNT_W     = BANK_IDX_W + 1;
-  localparam int SETTLE      = 2;
+  localparam int LEVEL_W = OWED_W + 2;
+  localparam int IDLE_W = 16;
+  localparam int COUNT_W = BANK_IDX_W + 1;
+  localparam int SETTLE = 2;
   localparam int FORCE_BOUND = 512;
 
-  typedef logic signed [OWED_W-1:0]  owed_t;
+  typedef logic signed [OWED_W-1:0] owed_t;
   typedef logic signed [LEVEL_W-1:0] level_t;
 
   typedef enum logic [2:0] {
@@ -96,8 +96,8 @@ module evn_refresh
           CMD_PREAB, CMD_RESET: open_nxt = '0;
           CMD_REFPB: paid[bank] = 1'b1;
           CMD_REFAB: paid = '1;
-          CMD_SRE:   self_enter = 1'b1;
-          CMD_SRX:   self_exit = 1'b1;
+          CMD_SRE: self_enter = 1'b1;
+          CMD_SRX: self_exit = 1'b1;
           default: begin
           end
         endcase
@@ -125,7 +125,7 @@ module evn_refresh
   logic                  run;
   logic                  mode_all;
   logic                  mode_round;
-  logic [NUM_BANKS-1:0]  accrue;
+  logic  [NUM_BANKS-1:0] accrue;
   owed_t [NUM_BANKS-1:0] owed;
   logic                  lag;
 
@@ -134,21 +134,21 @@ module evn_refresh
   assign mode_round = (i_cfg.mode == REF_ROUND);
 
   evn_refresh_ledger #(
-    .NUM_BANKS (NUM_BANKS)
+      .NUM_BANKS(NUM_BANKS)
   ) u_ledger (
-    .i_clk       (i_clk),
-    .i_rst_n     (i_rst_n),
-    .i_run       (run),
-    .i_hold      (self_r),
-    .i_all_bank  (mode_all),
-    .i_trefi     (i_trefi),
-    .i_postpone  (i_cfg.postpone_limit),
-    .i_pullin    (i_cfg.pullin_limit),
-    .i_paid      (paid),
-    .i_exit_self (self_exit),
-    .o_accrue    (accrue),
-    .o_owed      (owed),
-    .o_lag       (lag)
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_run      (run),
+      .i_hold     (self_r),
+      .i_all_bank (mode_all),
+      .i_trefi    (i_trefi),
+      .i_postpone (i_cfg.postpone_limit),
+      .i_pullin   (i_cfg.pullin_limit),
+      .i_paid     (paid),
+      .i_exit_self(self_exit),
+      .o_accrue   (accrue),
+      .o_owed     (owed),
+      .o_lag      (lag)
   );
 
   assign o_owed   = owed;
@@ -157,24 +157,24 @@ module evn_refresh
   // ==========================================================================
   // Ledger summaries, registered
   // ==========================================================================
-  level_t               force_level;
-  level_t               floor_level;
-  level_t               exit_level;
-  level_t               enter_level;
-  logic [NUM_BANKS-1:0] forced_r;
-  logic [NUM_BANKS-1:0] due_r;
-  logic [NUM_BANKS-1:0] pull_r;
-  logic [NUM_BANKS-1:0] high_r;
-  logic                 accrue_r;
-  logic                 fallback_r;
-  logic                 power_ok_r;
-  logic                 power_exit_r;
-  logic [COUNT_W-1:0]   forced_count;
+  level_t                 force_level;
+  level_t                 floor_level;
+  level_t                 exit_level;
+  level_t                 enter_level;
+  logic   [NUM_BANKS-1:0] forced_r;
+  logic   [NUM_BANKS-1:0] due_r;
+  logic   [NUM_BANKS-1:0] pull_r;
+  logic   [NUM_BANKS-1:0] high_r;
+  logic                   accrue_r;
+  logic                   fallback_r;
+  logic                   power_ok_r;
+  logic                   power_exit_r;
+  logic   [  COUNT_W-1:0] forced_count;
 
   assign force_level = (i_cfg.postpone_limit == '0) ? level_t'(1)
                        : level_t'({1'b0, i_cfg.postpone_limit});
   assign floor_level = -level_t'({1'b0, i_cfg.pullin_limit});
-  assign exit_level  = level_t'({1'b0, i_cfg.postpone_limit}) - level_t'(1);
+  assign exit_level = level_t'({1'b0, i_cfg.postpone_limit}) - level_t'(1);
   assign enter_level = level_t'({1'b0, i_cfg.postpone_limit}) - level_t'(2);
 
   always_comb begin
@@ -204,14 +204,14 @@ module evn_refresh
         due_r[b]    <= run && (level_t'(owed[b]) >= level_t'(1));
         pull_r[b]   <= run && (level_t'(owed[b]) > floor_level);
         high_r[b]   <= run && (level_t'(owed[b]) >= exit_level);
-        all_low     = all_low && (level_t'(owed[b]) <= enter_level);
-        any_high    = any_high || (level_t'(owed[b]) >= exit_level);
+        all_low  = all_low && (level_t'(owed[b]) <= enter_level);
+        any_high = any_high || (level_t'(owed[b]) >= exit_level);
       end
       fallback_r   <= run && (mode_all ? (forced_count != '0)
                                        : (32'(forced_count) > 32'(i_cfg.fallback_threshold)));
-      power_ok_r   <= run && all_low && (forced_count == '0);
+      power_ok_r <= run && all_low && (forced_count == '0);
       power_exit_r <= any_high;
-      accrue_r     <= |accrue;
+      accrue_r <= |accrue;
     end
   end
 
@@ -240,7 +240,7 @@ module evn_refresh
   // Entry needs every bank at or below the postpone limit less two, which
   // the pull-in floor rules out when the two limits add up to less than two.
   // Such a request is not served, so it must not hold refreshes back.
-  assign self_req   = i_cfg.sr_request || ((i_cfg.sr_idle != '0) && (idle_r >= i_cfg.sr_idle));
+  assign self_req = i_cfg.sr_request || ((i_cfg.sr_idle != '0) && (idle_r >= i_cfg.sr_idle));
   assign self_reach = ({1'b0, i_cfg.postpone_limit} + {1'b0, i_cfg.pullin_limit})
                       >= (LIMIT_W + 1)'(2);
 
@@ -260,8 +260,8 @@ module evn_refresh
   // The pick is a tree of owed-count compares. Ties go to the lower bank.
   // Under a self-refresh request only the banks above the entry level are
   // candidates.
-  logic [NUM_BANKS-1:0]  candidate;
-  logic [NUM_BANKS-1:0]  forced_candidate;
+  logic [ NUM_BANKS-1:0] candidate;
+  logic [ NUM_BANKS-1:0] forced_candidate;
   logic                  pick_valid_r;
   logic [BANK_IDX_W-1:0] pick_r;
   logic                  forced_pick_valid_r;
@@ -274,29 +274,28 @@ module evn_refresh
   always_comb begin
     logic [NUM_BANKS-1:0] due_free;
     logic [NUM_BANKS-1:0] pull_free;
-    due_free  = due_r & ~i_rd_pending & ~(i_drain ? i_wr_pending : '0);
-    pull_free = pull_r & ~i_rd_pending & ~i_wr_pending
-                & ((i_cfg.pullin_limit != '0) ? '1 : '0);
-    candidate        = self_go_r ? high_r : (due_free | pull_free);
+    due_free = due_r & ~i_rd_pending & ~(i_drain ? i_wr_pending : '0);
+    pull_free = pull_r & ~i_rd_pending & ~i_wr_pending & ((i_cfg.pullin_limit != '0) ? '1 : '0);
+    candidate = self_go_r ? high_r : (due_free | pull_free);
     forced_candidate = forced_r;
   end
 
   evn_refresh_pick #(
-    .NUM_BANKS (NUM_BANKS)
+      .NUM_BANKS(NUM_BANKS)
   ) u_pick (
-    .i_candidate (candidate),
-    .i_owed      (owed),
-    .o_valid     (pick_valid),
-    .o_bank      (pick)
+      .i_candidate(candidate),
+      .i_owed     (owed),
+      .o_valid    (pick_valid),
+      .o_bank     (pick)
   );
 
   evn_refresh_pick #(
-    .NUM_BANKS (NUM_BANKS)
+      .NUM_BANKS(NUM_BANKS)
   ) u_forced_pick (
-    .i_candidate (forced_candidate),
-    .i_owed      (owed),
-    .o_valid     (forced_pick_valid),
-    .o_bank      (forced_pick)
+      .i_candidate(forced_candidate),
+      .i_owed     (owed),
+      .o_valid    (forced_pick_valid),
+      .o_bank     (forced_pick)
   );
 
   always_ff @(posedge i_clk) begin
@@ -316,38 +315,37 @@ module evn_refresh
   // ==========================================================================
   // Sequencer
   // ==========================================================================
-  ref_state_e            state_r;
-  ref_state_e            state_nxt;
-  ref_kind_e             kind_r;
-  ref_kind_e             kind_nxt;
-  logic                  all_r;
-  logic                  all_nxt;
-  logic [BANK_IDX_W-1:0] target_r;
-  logic [BANK_IDX_W-1:0] target_nxt;
-  logic                  closing_r;
-  logic                  closing_nxt;
-  logic [1:0]            settle_r;
-  logic [1:0]            settle_nxt;
-  logic [BANK_IDX_W-1:0] round_r;
-  logic [BANK_IDX_W-1:0] round_nxt;
-  logic                  start_forced;
-  logic                  want_self;
-  logic                  want_down;
-  logic                  abort;
-  logic                  any_forced;
-  logic                  any_due;
-  logic                  all_pull;
-  logic                  any_open;
-  logic                  any_busy;
+  ref_state_e                  state_r;
+  ref_state_e                  state_nxt;
+  ref_kind_e                   kind_r;
+  ref_kind_e                   kind_nxt;
+  logic                        all_r;
+  logic                        all_nxt;
+  logic       [BANK_IDX_W-1:0] target_r;
+  logic       [BANK_IDX_W-1:0] target_nxt;
+  logic                        closing_r;
+  logic                        closing_nxt;
+  logic       [           1:0] settle_r;
+  logic       [           1:0] settle_nxt;
+  logic       [BANK_IDX_W-1:0] round_r;
+  logic       [BANK_IDX_W-1:0] round_nxt;
+  logic                        start_forced;
+  logic                        want_self;
+  logic                        want_down;
+  logic                        abort;
+  logic                        any_forced;
+  logic                        any_due;
+  logic                        all_pull;
+  logic                        any_open;
+  logic                        any_busy;
 
   assign any_forced = |forced_r;
-  assign any_due    = |due_r;
-  assign all_pull   = &pull_r;
-  assign any_open   = |open_r;
-  assign any_busy   = |i_bank_busy;
-  assign want_self  = power_ok_r && self_go_r;
-  assign want_down  = power_ok_r && !self_go_r && (i_cfg.pd_idle != '0)
-                      && (idle_r >= i_cfg.pd_idle);
+  assign any_due = |due_r;
+  assign all_pull = &pull_r;
+  assign any_open = |open_r;
+  assign any_busy = |i_bank_busy;
+  assign want_self = power_ok_r && self_go_r;
+  assign want_down = power_ok_r && !self_go_r && (i_cfg.pd_idle != '0) && (idle_r >= i_cfg.pd_idle);
 
   // A sequence that was not forced gives way to new work until its PRE or
   // PREAB has gone out, and also to any bank that has become forced. It gives
@@ -376,14 +374,14 @@ module evn_refresh
   end
 
   always_comb begin
-    state_nxt        = state_r;
-    kind_nxt         = kind_r;
-    all_nxt          = all_r;
-    target_nxt       = target_r;
-    closing_nxt      = closing_r;
-    settle_nxt       = settle_r;
-    round_nxt        = round_r;
-    start_forced     = 1'b0;
+    state_nxt    = state_r;
+    kind_nxt     = kind_r;
+    all_nxt      = all_r;
+    target_nxt   = target_r;
+    closing_nxt  = closing_r;
+    settle_nxt   = settle_r;
+    round_nxt    = round_r;
+    start_forced = 1'b0;
 
     unique case (state_r)
       REF_IDLE: begin
@@ -523,21 +521,21 @@ module evn_refresh
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      state_r        <= REF_IDLE;
-      kind_r         <= KIND_DUE;
-      all_r          <= 1'b0;
-      target_r       <= '0;
-      closing_r      <= 1'b0;
-      settle_r       <= '0;
-      round_r        <= '0;
+      state_r   <= REF_IDLE;
+      kind_r    <= KIND_DUE;
+      all_r     <= 1'b0;
+      target_r  <= '0;
+      closing_r <= 1'b0;
+      settle_r  <= '0;
+      round_r   <= '0;
     end else begin
-      state_r        <= state_nxt;
-      kind_r         <= kind_nxt;
-      all_r          <= all_nxt;
-      target_r       <= target_nxt;
-      closing_r      <= closing_nxt;
-      settle_r       <= settle_nxt;
-      round_r        <= round_nxt;
+      state_r   <= state_nxt;
+      kind_r    <= kind_nxt;
+      all_r     <= all_nxt;
+      target_r  <= target_nxt;
+      closing_r <= closing_nxt;
+      settle_r  <= settle_nxt;
+      round_r   <= round_nxt;
     end
   end
 
@@ -631,7 +629,7 @@ module evn_refresh
     end
   end
 
-  assign o_act_block  = forced_r | seq_mask;
+  assign o_act_block = forced_r | seq_mask;
   assign o_bank_force = forced_r
                         | ((all_r || (kind_r inside {KIND_FORCED, KIND_ROUND, KIND_PREP}))
                            ? seq_mask : '0);
@@ -673,7 +671,7 @@ module evn_refresh
   // Assertions
   // ==========================================================================
 `ifndef SYNTHESIS
-  int unsigned forced_age_r [NUM_BANKS];
+  int unsigned forced_age_r[NUM_BANKS];
   logic        forced_late;
 
   always_ff @(posedge i_clk) begin
@@ -696,23 +694,25 @@ module evn_refresh
   end
 
   // a forced refresh goes out within the bound
-  a_forced_bound: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    !forced_late);
+  a_forced_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !forced_late);
 
   // no bank owes more than the postpone limit
-  a_no_lag: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    !o_ev_lag);
+  a_no_lag :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !o_ev_lag);
 
   // offers are only made in a sequence or a power state
-  a_offer_state: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  a_offer_state :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_ref_valid |-> state_r inside {REF_CLOSE, REF_ISSUE, REF_PD_ENTR, REF_PD, REF_SR});
 
   // grants only answer offers
-  a_grant_offer: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_ref_grant |-> o_ref_valid);
+  a_grant_offer :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_ref_grant |-> o_ref_valid);
 
   // a refresh is only offered to closed banks
-  a_refpb_closed: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  a_refpb_closed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_ref_valid && o_ref.cmd == CMD_REFPB |-> !open_r[target_r]);
 
   // all-bank mode keeps the ledger level
@@ -726,7 +726,8 @@ module evn_refresh
     end
   end
 
-  a_level_ledger: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  a_level_ledger :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     level_expected_r |-> owed == {NUM_BANKS{owed[0]}});
 
   // power states against the ledger as it stands
@@ -746,33 +747,40 @@ module evn_refresh
   end
 
   // self-refresh entry with every bank at most the limit less two
-  a_sre_level: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  a_sre_level :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_ref_valid && o_ref.cmd == CMD_SRE |-> !over_entry_now && !forced_now);
 
   // power-down entry with no work and no bank at the limit less one
-  a_pde_level: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  a_pde_level :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_ref_valid && o_ref.cmd == CMD_PDE |-> !high_now && !work);
 
   // power-down exit offered within a cycle of a bank owing the limit less one
-  a_pdx_high: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  a_pdx_high :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     state_r == REF_PD && run && high_now
     |-> ##[0:1] (state_r != REF_PD || (o_ref_valid && o_ref.cmd == CMD_PDX)));
 
   // power-down exit offered on work and on a self-refresh request
-  a_pdx_work: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  a_pdx_work :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     state_r == REF_PD && (work || self_go_r) |-> o_ref_valid && o_ref.cmd == CMD_PDX);
 
   // the ledger is held only in self-refresh
-  a_pd_accrue: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  a_pd_accrue :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     state_r inside {REF_PD_ENTR, REF_PD} |-> !self_r);
 
   // no refresh that is not forced starts under a self-refresh request
-  a_self_first: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  a_self_first :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     state_r == REF_IDLE && state_nxt == REF_CLOSE
     && kind_nxt inside {KIND_DUE, KIND_PULL, KIND_ROUND} |-> !self_go_r);
 
   // a refresh ahead of self-refresh pays a bank above the entry level
-  a_prep_high: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  a_prep_high :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_ref_valid && state_r == REF_ISSUE && kind_r == KIND_PREP
     |-> (all_r ? over_entry_now : (level_t'(owed[target_r]) > enter_level)));
 `endif

@@ -5,30 +5,30 @@
 module evn_refresh_ledger
   import evn_pkg::*;
 #(
-  parameter int NUM_BANKS = 16
+    parameter int NUM_BANKS = 16
 ) (
-  input  logic                                i_clk,
-  input  logic                                i_rst_n,
-  input  logic                                i_run,
-  input  logic                                i_hold,
-  input  logic                                i_all_bank,
-  input  logic [REFI_W-1:0]                   i_trefi,
-  input  logic [LIMIT_W-1:0]                  i_postpone,
-  input  logic [LIMIT_W-1:0]                  i_pullin,
-  input  logic [NUM_BANKS-1:0]                i_paid,
-  input  logic                                i_exit_self,
-  output logic [NUM_BANKS-1:0]                o_accrue,
-  output logic signed [NUM_BANKS-1:0][OWED_W-1:0] o_owed,
-  output logic                                o_lag
+    input  logic                                    i_clk,
+    input  logic                                    i_rst_n,
+    input  logic                                    i_run,
+    input  logic                                    i_hold,
+    input  logic                                    i_all_bank,
+    input  logic        [   REFI_W-1:0]             i_trefi,
+    input  logic        [  LIMIT_W-1:0]             i_postpone,
+    input  logic        [  LIMIT_W-1:0]             i_pullin,
+    input  logic        [NUM_BANKS-1:0]             i_paid,
+    input  logic                                    i_exit_self,
+    output logic        [NUM_BANKS-1:0]             o_accrue,
+    output logic signed [NUM_BANKS-1:0][OWED_W-1:0] o_owed,
+    output logic                                    o_lag
 );
 
   localparam int BANK_IDX_W = $clog2(NUM_BANKS);
-  localparam int DUE_W      = REFI_W + 2;
-  localparam int SUM_W      = OWED_W + 2;
+  localparam int DUE_W = REFI_W + 2;
+  localparam int SUM_W = OWED_W + 2;
 
   typedef logic signed [OWED_W-1:0] owed_t;
-  typedef logic signed [SUM_W-1:0]  sum_t;
-  typedef logic signed [DUE_W-1:0]  due_t;
+  typedef logic signed [SUM_W-1:0] sum_t;
+  typedef logic signed [DUE_W-1:0] due_t;
 
   localparam sum_t OWED_MAX = sum_t'((1 << (OWED_W - 1)) - 1);
 
@@ -47,7 +47,7 @@ module evn_refresh_ledger
   logic [BANK_IDX_W-1:0] next_bank_r;
   logic [BANK_IDX_W-1:0] next_bank_nxt;
   logic                  event_now;
-  logic [BANK_IDX_W:0]   frac_sum;
+  logic [  BANK_IDX_W:0] frac_sum;
   due_t                  gap;
 
   assign event_now = run_r && i_run && !i_hold && (due_r < due_t'(2));
@@ -166,15 +166,18 @@ module evn_refresh_ledger
   // ==========================================================================
 `ifndef SYNTHESIS
   // one bank accrues per cycle in per-bank modes
-  a_one_accrual: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    !i_all_bank |-> $countones(o_accrue) <= 1);
+  a_one_accrual :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_all_bank |-> $countones(
+      o_accrue
+  ) <= 1);
 
   // accrual events are never missed
-  a_due_ahead: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    run_r && i_run |-> due_r >= 0);
+  a_due_ahead :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) run_r && i_run |-> due_r >= 0);
 
   // intervals that the fraction scheme can follow
-  a_trefi_range: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  a_trefi_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_run |-> int'(i_trefi) >= 4 * NUM_BANKS);
 
   // paid refreshes never take a bank below the floor
@@ -189,8 +192,8 @@ module evn_refresh_ledger
     end
   end
 
-  a_floor: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    !below_floor);
+  a_floor :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !below_floor);
 `endif
 
 endmodule

@@ -5,12 +5,12 @@
 module evn_refresh_pick
   import evn_pkg::*;
 #(
-  parameter int NUM_BANKS = 16
+    parameter int NUM_BANKS = 16
 ) (
-  input  logic [NUM_BANKS-1:0]              i_candidate,
-  input  logic [NUM_BANKS-1:0][OWED_W-1:0]  i_owed,
-  output logic                              o_valid,
-  output logic [$clog2(NUM_BANKS)-1:0]      o_bank
+    input  logic [        NUM_BANKS-1:0]             i_candidate,
+    input  logic [        NUM_BANKS-1:0][OWED_W-1:0] i_owed,
+    output logic                                     o_valid,
+    output logic [$clog2(NUM_BANKS)-1:0]             o_bank
 );
 
   localparam int BANK_IDX_W = $clog2(NUM_BANKS);
@@ -22,9 +22,9 @@ module evn_refresh_pick
   // ==========================================================================
   // Level l holds NUM_BANKS >> l entries. The winner of each pair is the
   // valid entry that owes more, the lower bank on a tie.
-  logic                  tree_valid [BANK_IDX_W+1][NUM_BANKS];
-  owed_t                 tree_owed  [BANK_IDX_W+1][NUM_BANKS];
-  logic [BANK_IDX_W-1:0] tree_bank  [BANK_IDX_W+1][NUM_BANKS];
+  logic                   tree_valid[BANK_IDX_W+1][NUM_BANKS];
+  owed_t                  tree_owed [BANK_IDX_W+1][NUM_BANKS];
+  logic  [BANK_IDX_W-1:0] tree_bank [BANK_IDX_W+1][NUM_BANKS];
 
   always_comb begin
     for (int l = 0; l <= BANK_IDX_W; l++) begin
@@ -47,8 +47,8 @@ module evn_refresh_pick
         take_high = tree_valid[l][2*i+1]
                     && (!tree_valid[l][2*i] || (tree_owed[l][2*i+1] > tree_owed[l][2*i]));
         tree_valid[l+1][i] = tree_valid[l][2*i] || tree_valid[l][2*i+1];
-        tree_owed[l+1][i]  = take_high ? tree_owed[l][2*i+1] : tree_owed[l][2*i];
-        tree_bank[l+1][i]  = take_high ? tree_bank[l][2*i+1] : tree_bank[l][2*i];
+        tree_owed[l+1][i] = take_high ? tree_owed[l][2*i+1] : tree_owed[l][2*i];
+        tree_bank[l+1][i] = take_high ? tree_bank[l][2*i+1] : tree_bank[l][2*i];
       end
     end
   end
@@ -63,10 +63,10 @@ module evn_refresh_pick
   // the pick is a candidate and none owes more
   always_comb begin
     if (o_valid) begin
-      a_pick_candidate: assert (i_candidate[o_bank]);
+      a_pick_candidate : assert (i_candidate[o_bank]);
       for (int i = 0; i < NUM_BANKS; i++) begin
         if (i_candidate[i]) begin
-          a_pick_most: assert (owed_t'(i_owed[i]) <= owed_t'(i_owed[o_bank]));
+          a_pick_most : assert (owed_t'(i_owed[i]) <= owed_t'(i_owed[o_bank]));
         end
       end
     end

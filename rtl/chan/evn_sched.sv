@@ -196,12 +196,12 @@ module evn_sched
   // A bank is withheld from column commands, bar pieces in progress, while the
   // refresh manager forces it or its oldest request is past the age cap and
   // needs another row.
-  logic [NUM_BANKS-1:0] conflict_r;
-  logic [NUM_BANKS-1:0] hit_ready_r;
-  logic [NUM_BANKS-1:0] keep_open_r;
-  logic [NUM_BANKS-1:0] busy_r;
-  logic [NUM_BANKS-1:0] withhold;
-  logic [NUM_BANKS-1:0] rowable;
+  logic [ NUM_BANKS-1:0] conflict_r;
+  logic [ NUM_BANKS-1:0] hit_ready_r;
+  logic [ NUM_BANKS-1:0] keep_open_r;
+  logic [ NUM_BANKS-1:0] busy_r;
+  logic [ NUM_BANKS-1:0] withhold;
+  logic [ NUM_BANKS-1:0] rowable;
 
   // Aged order. While a bank holds a request past the cap for a row other
   // than the open one, only its head, the oldest request of the bank, may
@@ -211,16 +211,16 @@ module evn_sched
   // early; a bank that lost an entry in the last cycle has no head until the
   // comparison has caught up. A closed bank with any aged request is held at
   // once, as its aged hits have just become misses.
-  logic [NUM_BANKS-1:0]  aged_r;
-  logic [NUM_BANKS-1:0]  aged_miss_r;
-  logic [NUM_BANKS-1:0]  rd_head_r;
-  logic [NUM_BANKS-1:0]  wr_head_r;
-  logic [NUM_BANKS-1:0]  left_r;
-  logic [NUM_BANKS-1:0]  left;
-  logic [NUM_BANKS-1:0]  hold;
-  logic [NUM_BANKS-1:0]  rd_head_ok;
-  logic [NUM_BANKS-1:0]  wr_head_ok;
-  logic [NUM_BANKS-1:0]  head_miss;
+  logic [ NUM_BANKS-1:0] aged_r;
+  logic [ NUM_BANKS-1:0] aged_miss_r;
+  logic [ NUM_BANKS-1:0] rd_head_r;
+  logic [ NUM_BANKS-1:0] wr_head_r;
+  logic [ NUM_BANKS-1:0] left_r;
+  logic [ NUM_BANKS-1:0] left;
+  logic [ NUM_BANKS-1:0] hold;
+  logic [ NUM_BANKS-1:0] rd_head_ok;
+  logic [ NUM_BANKS-1:0] wr_head_ok;
+  logic [ NUM_BANKS-1:0] head_miss;
   logic [BANK_IDX_W-1:0] col_bank;
 
   assign col_bank = BANK_IDX_W'({o_col.bg, o_col.ba[BA_USED_W-1:0]});
@@ -251,7 +251,7 @@ module evn_sched
     end
   end
 
-  assign hold       = aged_miss_r | (aged_r & ~open);
+  assign hold = aged_miss_r | (aged_r & ~open);
   assign rd_head_ok = rd_head_r & ~left_r;
   assign wr_head_ok = wr_head_r & ~left_r;
   assign head_miss  = (rd_head_ok & rq_pending & ~rq_first_hit)
@@ -266,7 +266,7 @@ module evn_sched
       keep_open_r <= '0;
       busy_r      <= '0;
     end else begin
-      conflict_r  <= open_nxt & (conflict_r | (open & (rq_over_miss | wq_over_miss) & head_miss));
+      conflict_r <= open_nxt & (conflict_r | (open & (rq_over_miss | wq_over_miss) & head_miss));
       hit_ready_r <= rq_hit_ready | wq_hit_ready;
       keep_open_r <= rq_hit_two | wq_hit_two | (rq_hit_one & wq_hit_one);
       busy_r <= rq_busy;

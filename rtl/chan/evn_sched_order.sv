@@ -11,17 +11,17 @@ module evn_sched_order
     localparam int BANK_IDX_W = $clog2(NUM_BANKS),
     localparam int BA_USED_W  = (BANK_IDX_W > BG_W) ? BANK_IDX_W - BG_W : BANK_IDX_W
 ) (
-    input  logic                                  i_clk,
-    input  logic                                  i_rst_n,
-    input  logic                                  i_push,
-    input  logic [     IDX_W-1:0]                 i_push_idx,
-    input  logic [     DEPTH-1:0]                 i_valid,
-    input  logic [     DEPTH-1:0][BANK_IDX_W-1:0] i_bank,
-    input  logic [ NUM_BANKS-1:0]                 i_head_ok,
-    output logic [     DEPTH-1:0][     DEPTH-1:0] o_elder,
-    output logic [     DEPTH-1:0][     DEPTH-1:0] o_same_group,
-    output logic [     DEPTH-1:0]                 o_first,
-    output logic [     DEPTH-1:0]                 o_head
+    input  logic                                 i_clk,
+    input  logic                                 i_rst_n,
+    input  logic                                 i_push,
+    input  logic [    IDX_W-1:0]                 i_push_idx,
+    input  logic [    DEPTH-1:0]                 i_valid,
+    input  logic [    DEPTH-1:0][BANK_IDX_W-1:0] i_bank,
+    input  logic [NUM_BANKS-1:0]                 i_head_ok,
+    output logic [    DEPTH-1:0][     DEPTH-1:0] o_elder,
+    output logic [    DEPTH-1:0][     DEPTH-1:0] o_same_group,
+    output logic [    DEPTH-1:0]                 o_first,
+    output logic [    DEPTH-1:0]                 o_head
 );
 
   // ==========================================================================

@@ -87,15 +87,15 @@ module evn_sched_rdq
     output logic [DEPTH-1:0][     AGE_W-1:0] o_age,
 
     // Per-bank summaries
-    output logic [NUM_BANKS-1:0]              o_pending,
-    output logic [NUM_BANKS-1:0]              o_busy,
-    output logic [NUM_BANKS-1:0]              o_hit_one,
-    output logic [NUM_BANKS-1:0]              o_hit_two,
-    output logic [NUM_BANKS-1:0]              o_over_miss,
-    output logic [NUM_BANKS-1:0]              o_over_hit,
-    output logic [NUM_BANKS-1:0]              o_hit_ready,
-    output logic [NUM_BANKS-1:0][AGE_W-1:0]   o_first_age,
-    output logic [NUM_BANKS-1:0]              o_first_hit
+    output logic [NUM_BANKS-1:0]            o_pending,
+    output logic [NUM_BANKS-1:0]            o_busy,
+    output logic [NUM_BANKS-1:0]            o_hit_one,
+    output logic [NUM_BANKS-1:0]            o_hit_two,
+    output logic [NUM_BANKS-1:0]            o_over_miss,
+    output logic [NUM_BANKS-1:0]            o_over_hit,
+    output logic [NUM_BANKS-1:0]            o_hit_ready,
+    output logic [NUM_BANKS-1:0][AGE_W-1:0] o_first_age,
+    output logic [NUM_BANKS-1:0]            o_first_hit
 );
 
   // ==========================================================================
@@ -294,7 +294,7 @@ module evn_sched_rdq
     group_busy = '0;
     for (int e = 0; e < DEPTH; e++) begin
       if (valid_r[e] && started_r[e]) begin
-        group_busy[BG_W'(bank_r[e] >> BA_USED_W)] = 1'b1;
+        group_busy[BG_W'(bank_r[e]>>BA_USED_W)] = 1'b1;
       end
     end
     for (int e = 0; e < DEPTH; e++) begin
@@ -305,7 +305,7 @@ module evn_sched_rdq
                   && ((!i_withhold[bank_r[e]] && (!i_hold[bank_r[e]] || head[e])) || started_r[e]);
       row_ok[e] = eligible[e] && !hit_r[e] && i_rowable[bank_r[e]]
                   && (!i_hold[bank_r[e]] || head[e]);
-      col_cand[e] = col_ok[e] && (started_r[e] || !group_busy[BG_W'(bank_r[e] >> BA_USED_W)]);
+      col_cand[e] = col_ok[e] && (started_r[e] || !group_busy[BG_W'(bank_r[e]>>BA_USED_W)]);
     end
   end
 

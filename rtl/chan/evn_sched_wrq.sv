@@ -80,14 +80,14 @@ module evn_sched_wrq
     output logic [DEPTH-1:0][     ROW_W-1:0] o_row,
 
     // Per-bank summaries
-    output logic [NUM_BANKS-1:0]              o_pending,
-    output logic [NUM_BANKS-1:0]              o_hit_one,
-    output logic [NUM_BANKS-1:0]              o_hit_two,
-    output logic [NUM_BANKS-1:0]              o_over_miss,
-    output logic [NUM_BANKS-1:0]              o_over_hit,
-    output logic [NUM_BANKS-1:0]              o_hit_ready,
-    output logic [NUM_BANKS-1:0][AGE_W-1:0]   o_first_age,
-    output logic [NUM_BANKS-1:0]              o_first_hit
+    output logic [NUM_BANKS-1:0]            o_pending,
+    output logic [NUM_BANKS-1:0]            o_hit_one,
+    output logic [NUM_BANKS-1:0]            o_hit_two,
+    output logic [NUM_BANKS-1:0]            o_over_miss,
+    output logic [NUM_BANKS-1:0]            o_over_hit,
+    output logic [NUM_BANKS-1:0]            o_hit_ready,
+    output logic [NUM_BANKS-1:0][AGE_W-1:0] o_first_age,
+    output logic [NUM_BANKS-1:0]            o_first_hit
 );
 
   // ==========================================================================
@@ -286,7 +286,7 @@ module evn_sched_wrq
   always_comb begin
     o_blocking = '0;
     for (int e = 0; e < DEPTH; e++) begin
-      waiting[e]  = |dep_r[e];
+      waiting[e] = |dep_r[e];
       eligible[e] = valid_r[e] && !waiting[e] && (i_drain || over_r[e]);
       col_ok[e]   = eligible[e] && hit_r[e] && !i_withhold[bank_r[e]]
                     && (!i_hold[bank_r[e]] || head[e]);

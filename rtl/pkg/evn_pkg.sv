@@ -7,59 +7,59 @@ package evn_pkg;
   // ==========================================================================
   // Build limits
   // ==========================================================================
-  localparam int MAX_CHANNELS     = 4;
-  localparam int MAX_BANKS        = 16;
-  localparam int NUM_BANK_GROUPS  = 4;
-  localparam int CH_W             = 2;
-  localparam int BG_W             = 2;
-  localparam int BA_W             = 2;
-  localparam int BANK_W           = BG_W + BA_W;
-  localparam int ROW_W            = 17;
-  localparam int COL_W            = 6;
-  localparam int BURST_ADDR_W     = COL_W + CH_W + BG_W + BA_W + ROW_W;
-  localparam int DEV_ADDR_W       = BURST_ADDR_W + 5;
-  localparam int LINE_W           = 256;
-  localparam int LINE_BYTES       = LINE_W / 8;
-  localparam int ROB_LINE_W       = 10;
-  localparam int ROB_PORTS        = 4;
-  localparam int JOB_SLOTS        = 4;
-  localparam int SLOT_W           = 2;
-  localparam int TABLE_COUNT      = 64;
-  localparam int TABLE_ID_W       = 6;
-  localparam int DIM_W            = 10;
-  localparam int DIM_MAX          = 512;
-  localparam int STRIDE_W         = 10;
-  localparam int NBURST_W         = 4;
-  localparam int MAX_REC_BURSTS   = 9;
-  localparam int SEQ_W            = 16;
-  localparam int HOST_ADDR_W      = 64;
-  localparam int AXI_DATA_W       = 256;
-  localparam int AXI_STRB_W       = AXI_DATA_W / 8;
-  localparam int AXI_ID_W         = 4;
-  localparam int AXIL_ADDR_W      = 16;
-  localparam int AXIL_DATA_W      = 32;
-  localparam int ORDER_DEPTH      = 512;
-  localparam int ORDER_W          = 9;
-  localparam int TIMER_W          = 10;
-  localparam int REFI_W           = 16;
-  localparam int OWED_W           = 5;
-  localparam int LIMIT_W          = 4;
-  localparam int INIT_DEPTH       = 32;
-  localparam int INIT_IDX_W       = 5;
-  localparam int FP16_W           = 16;
-  localparam int COUNTER_W        = 32;
-  localparam int BAG_LEN_MAX      = 65535;
-  localparam int LAT_W            = 16;
-  localparam int LAT_BIN_W        = 4;
-  localparam int LAT_SHIFT_W      = 4;
-  localparam int LAT_STAGES       = 4;
+  localparam int MAX_CHANNELS = 4;
+  localparam int MAX_BANKS = 16;
+  localparam int NUM_BANK_GROUPS = 4;
+  localparam int CH_W = 2;
+  localparam int BG_W = 2;
+  localparam int BA_W = 2;
+  localparam int BANK_W = BG_W + BA_W;
+  localparam int ROW_W = 17;
+  localparam int COL_W = 6;
+  localparam int BURST_ADDR_W = COL_W + CH_W + BG_W + BA_W + ROW_W;
+  localparam int DEV_ADDR_W = BURST_ADDR_W + 5;
+  localparam int LINE_W = 256;
+  localparam int LINE_BYTES = LINE_W / 8;
+  localparam int ROB_LINE_W = 10;
+  localparam int ROB_PORTS = 4;
+  localparam int JOB_SLOTS = 4;
+  localparam int SLOT_W = 2;
+  localparam int TABLE_COUNT = 64;
+  localparam int TABLE_ID_W = 6;
+  localparam int DIM_W = 10;
+  localparam int DIM_MAX = 512;
+  localparam int STRIDE_W = 10;
+  localparam int NBURST_W = 4;
+  localparam int MAX_REC_BURSTS = 9;
+  localparam int SEQ_W = 16;
+  localparam int HOST_ADDR_W = 64;
+  localparam int AXI_DATA_W = 256;
+  localparam int AXI_STRB_W = AXI_DATA_W / 8;
+  localparam int AXI_ID_W = 4;
+  localparam int AXIL_ADDR_W = 16;
+  localparam int AXIL_DATA_W = 32;
+  localparam int ORDER_DEPTH = 512;
+  localparam int ORDER_W = 9;
+  localparam int TIMER_W = 10;
+  localparam int REFI_W = 16;
+  localparam int OWED_W = 5;
+  localparam int LIMIT_W = 4;
+  localparam int INIT_DEPTH = 32;
+  localparam int INIT_IDX_W = 5;
+  localparam int FP16_W = 16;
+  localparam int COUNTER_W = 32;
+  localparam int BAG_LEN_MAX = 65535;
+  localparam int LAT_W = 16;
+  localparam int LAT_BIN_W = 4;
+  localparam int LAT_SHIFT_W = 4;
+  localparam int LAT_STAGES = 4;
 
   // ==========================================================================
   // AXI responses
   // ==========================================================================
-  localparam logic [1:0] AXI_RESP_OKAY   = 2'b00;
+  localparam logic [1:0] AXI_RESP_OKAY = 2'b00;
   localparam logic [1:0] AXI_RESP_SLVERR = 2'b10;
-  localparam logic [1:0] AXI_BURST_INCR  = 2'b01;
+  localparam logic [1:0] AXI_BURST_INCR = 2'b01;
 
   // ==========================================================================
   // Decoded PHY commands
@@ -146,14 +146,14 @@ package evn_pkg;
   } ref_mode_e;
 
   typedef struct packed {
-    logic                enable;
-    ref_mode_e           mode;
-    logic [LIMIT_W-1:0]  postpone_limit;
-    logic [LIMIT_W-1:0]  pullin_limit;
-    logic [4:0]          fallback_threshold;
-    logic [15:0]         pd_idle;
-    logic [15:0]         sr_idle;
-    logic                sr_request;
+    logic               enable;
+    ref_mode_e          mode;
+    logic [LIMIT_W-1:0] postpone_limit;
+    logic [LIMIT_W-1:0] pullin_limit;
+    logic [4:0]         fallback_threshold;
+    logic [15:0]        pd_idle;
+    logic [15:0]        sr_idle;
+    logic               sr_request;
   } ref_cfg_t;
 
   typedef struct packed {
@@ -169,12 +169,12 @@ package evn_pkg;
   } amap_cfg_t;
 
   typedef struct packed {
-    timing_table_t                       timing;
-    ref_cfg_t                            refresh;
-    sched_cfg_t                          sched;
-    logic [INIT_IDX_W:0]                 init_len;
-    init_entry_t [INIT_DEPTH-1:0]        init_seq;
-    logic [LAT_SHIFT_W-1:0]              hist_width;
+    timing_table_t                timing;
+    ref_cfg_t                     refresh;
+    sched_cfg_t                   sched;
+    logic [INIT_IDX_W:0]          init_len;
+    init_entry_t [INIT_DEPTH-1:0] init_seq;
+    logic [LAT_SHIFT_W-1:0]       hist_width;
   } chan_cfg_t;
 
   // ==========================================================================
@@ -316,15 +316,15 @@ package evn_pkg;
   // Per-channel events for the counters
   // ==========================================================================
   typedef struct packed {
-    logic                      burst;
-    logic                      ref_postponed;
-    logic                      ref_forced;
-    logic                      ref_ab;
-    logic                      ref_pb;
-    logic                      tag_error;
-    logic                      lag_error;
-    logic                      lat_valid;
-    logic [LAT_BIN_W-1:0]      lat_bin;
+    logic                             burst;
+    logic                             ref_postponed;
+    logic                             ref_forced;
+    logic                             ref_ab;
+    logic                             ref_pb;
+    logic                             tag_error;
+    logic                             lag_error;
+    logic                             lat_valid;
+    logic [LAT_BIN_W-1:0]             lat_bin;
     logic [MAX_BANKS-1:0][OWED_W-1:0] owed;
   } chan_events_t;
 

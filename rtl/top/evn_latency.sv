@@ -5,32 +5,32 @@
 module evn_latency
   import evn_pkg::*;
 #(
-  parameter int PART_LINES = 256
+    parameter int PART_LINES = 256
 ) (
-  input  logic                   i_clk,
-  input  logic                   i_rst_n,
-  input  logic [LAT_SHIFT_W-1:0] i_hist_width,
+    input logic                   i_clk,
+    input logic                   i_rst_n,
+    input logic [LAT_SHIFT_W-1:0] i_hist_width,
 
-  // Read queue push
-  input  logic                   i_rd_valid,
-  input  logic [ROB_LINE_W-1:0]  i_rd_tag,
-  input  logic [NBURST_W-1:0]    i_rd_count,
+    // Read queue push
+    input logic                  i_rd_valid,
+    input logic [ROB_LINE_W-1:0] i_rd_tag,
+    input logic [  NBURST_W-1:0] i_rd_count,
 
-  // PHY read return
-  input  logic                   i_phy_rd_valid,
-  // Tag bits above the partition index go unused, because the partition
-  // size is a power of two and divides the tag range.
-  /* verilator lint_off UNUSEDSIGNAL */
-  input  logic [ROB_LINE_W-1:0]  i_phy_rd_tag,
-  /* verilator lint_on UNUSEDSIGNAL */
+    // PHY read return
+    input logic                  i_phy_rd_valid,
+    // Tag bits above the partition index go unused, because the partition
+    // size is a power of two and divides the tag range.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input logic [ROB_LINE_W-1:0] i_phy_rd_tag,
+    /* verilator lint_on UNUSEDSIGNAL */
 
-  // Counted piece
-  output logic                   o_lat_valid,
-  output logic [LAT_BIN_W-1:0]   o_lat_bin
+    // Counted piece
+    output logic                 o_lat_valid,
+    output logic [LAT_BIN_W-1:0] o_lat_bin
 );
 
   localparam int LINE_IDX_W = $clog2(PART_LINES);
-  localparam int LAT_BINS   = 1 << LAT_BIN_W;
+  localparam int LAT_BINS = 1 << LAT_BIN_W;
 
   // ==========================================================================
   // Time base
@@ -56,7 +56,7 @@ module evn_latency
   /* verilator lint_on UNUSEDSIGNAL */
   logic                  acc_valid_r;
   logic [LINE_IDX_W-1:0] acc_line_r;
-  logic [LAT_W-1:0]      acc_stamp_r;
+  logic [     LAT_W-1:0] acc_stamp_r;
 
   assign last_tag = i_rd_tag + ROB_LINE_W'(i_rd_count) - ROB_LINE_W'(1);
 
@@ -79,8 +79,8 @@ module evn_latency
   // Return stage
   // ==========================================================================
   logic                   ret_valid_r;
-  logic [LINE_IDX_W-1:0]  ret_line_r;
-  logic [LAT_W-1:0]       ret_time_r;
+  logic [ LINE_IDX_W-1:0] ret_line_r;
+  logic [      LAT_W-1:0] ret_time_r;
   logic [LAT_SHIFT_W-1:0] ret_width_r;
 
   always_ff @(posedge i_clk) begin
@@ -132,26 +132,26 @@ module evn_latency
   logic [LAT_W-1:0] stamp;
 
   evn_ram_1r1w #(
-    .WIDTH (LAT_W),
-    .DEPTH (PART_LINES)
+      .WIDTH(LAT_W),
+      .DEPTH(PART_LINES)
   ) u_stamps (
-    .i_clk   (i_clk),
-    .i_wen   (acc_valid_r),
-    .i_waddr (acc_line_r),
-    .i_wdata (acc_stamp_r),
-    .i_ren   (ret_valid_r),
-    .i_raddr (ret_line_r),
-    .o_rdata (stamp)
+      .i_clk  (i_clk),
+      .i_wen  (acc_valid_r),
+      .i_waddr(acc_line_r),
+      .i_wdata(acc_stamp_r),
+      .i_ren  (ret_valid_r),
+      .i_raddr(ret_line_r),
+      .o_rdata(stamp)
   );
 
   // ==========================================================================
   // Latency
   // ==========================================================================
   logic                   read_valid_r;
-  logic [LAT_W-1:0]       read_time_r;
+  logic [      LAT_W-1:0] read_time_r;
   logic [LAT_SHIFT_W-1:0] read_width_r;
   logic                   lat_valid_r;
-  logic [LAT_W-1:0]       lat_r;
+  logic [      LAT_W-1:0] lat_r;
   logic [LAT_SHIFT_W-1:0] lat_width_r;
 
   always_ff @(posedge i_clk) begin
@@ -178,14 +178,13 @@ module evn_latency
   // ==========================================================================
   // Bin select
   // ==========================================================================
-  logic [LAT_W-1:0]     scaled;
+  logic [    LAT_W-1:0] scaled;
   logic [LAT_BIN_W-1:0] bin_nxt;
   logic                 bin_valid_r;
   logic [LAT_BIN_W-1:0] bin_r;
 
   assign scaled  = lat_r >> lat_width_r;
-  assign bin_nxt = (|scaled[LAT_W-1:LAT_BIN_W]) ? LAT_BIN_W'(LAT_BINS - 1)
-                                                : scaled[LAT_BIN_W-1:0];
+  assign bin_nxt = (|scaled[LAT_W-1:LAT_BIN_W]) ? LAT_BIN_W'(LAT_BINS - 1) : scaled[LAT_BIN_W-1:0];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -212,8 +211,7 @@ module evn_latency
     if (!i_rst_n) begin
       open_pieces_r <= '0;
     end else begin
-      open_pieces_r <= open_pieces_r + (LINE_IDX_W + 1)'(acc_valid_r)
-                       - (LINE_IDX_W + 1)'(ret_last);
+      open_pieces_r <= open_pieces_r + (LINE_IDX_W + 1)'(acc_valid_r) - (LINE_IDX_W + 1)'(ret_last);
     end
   end
 
@@ -231,8 +229,9 @@ module evn_latency
     acc_valid_r && ret_valid_r |-> acc_line_r != ret_line_r);
   // every flagged line holds the stamp of exactly one piece in flight
   a_flags_match :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    $countones(last_r) == int'(open_pieces_r));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $countones(
+      last_r
+  ) == int'(open_pieces_r));
   // the latency lies within the bounds of its bin, and bin 15 has no top
   a_bin_bounds :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) lat_valid_r |->

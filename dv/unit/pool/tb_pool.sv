@@ -9,13 +9,13 @@ module tb_pool;
   // ==========================================================================
   // Settings
   // ==========================================================================
-  localparam int          DIM_LIMIT     = 512;
-  localparam int          WATCHDOG      = 3_000_000;
-  localparam int          STALL_LIMIT   = 20_000;
-  localparam int          RECORD_BYTES  = MAX_REC_BURSTS * LINE_BYTES;
-  localparam int          RANDOM_JOBS   = 200;
-  localparam real         RATE_MARGIN   = 0.98;
-  localparam logic [15:0] FP16_ONE      = 16'h3C00;
+  localparam int DIM_LIMIT = 512;
+  localparam int WATCHDOG = 3_000_000;
+  localparam int STALL_LIMIT = 20_000;
+  localparam int RECORD_BYTES = MAX_REC_BURSTS * LINE_BYTES;
+  localparam int RANDOM_JOBS = 200;
+  localparam real RATE_MARGIN = 0.98;
+  localparam logic [15:0] FP16_ONE = 16'h3C00;
 
   typedef struct {
     rel_t lane;
@@ -25,40 +25,40 @@ module tb_pool;
   // ==========================================================================
   // Clock, reset and DUT
   // ==========================================================================
-  logic                       clk = 1'b0;
-  logic                       rst_n;
-  logic                       job_valid;
-  job_t                       job;
-  logic [ROB_PORTS-1:0]       rel_valid;
-  rel_t [ROB_PORTS-1:0]       rel;
-  logic                       rel_ready;
-  logic                       vec_valid;
-  vec_beat_t                  vec;
-  logic                       vec_ready;
+  logic                      clk = 1'b0;
+  logic                      rst_n;
+  logic                      job_valid;
+  job_t                      job;
+  logic      [ROB_PORTS-1:0] rel_valid;
+  rel_t      [ROB_PORTS-1:0] rel;
+  logic                      rel_ready;
+  logic                      vec_valid;
+  vec_beat_t                 vec;
+  logic                      vec_ready;
 
   always #5 clk = ~clk;
 
   evn_pool #(
-    .DIM_LIMIT(DIM_LIMIT)
+      .DIM_LIMIT(DIM_LIMIT)
   ) dut (
-    .i_clk      (clk),
-    .i_rst_n    (rst_n),
-    .i_job_valid(job_valid),
-    .i_job      (job),
-    .i_rel_valid(rel_valid),
-    .i_rel      (rel),
-    .o_rel_ready(rel_ready),
-    .o_vec_valid(vec_valid),
-    .o_vec      (vec),
-    .i_vec_ready(vec_ready)
+      .i_clk      (clk),
+      .i_rst_n    (rst_n),
+      .i_job_valid(job_valid),
+      .i_job      (job),
+      .i_rel_valid(rel_valid),
+      .i_rel      (rel),
+      .o_rel_ready(rel_ready),
+      .o_vec_valid(vec_valid),
+      .o_vec      (vec),
+      .i_vec_ready(vec_ready)
   );
 
   // ==========================================================================
   // Testbench state
   // ==========================================================================
-  stim_lane_t  lane_q[$];
-  job_t        jobs[$];
-  vec_beat_t   expect_q[$];
+  stim_lane_t  lane_q            [$];
+  job_t        jobs              [$];
+  vec_beat_t   expect_q          [$];
   int          next_broadcast;
   int          jobs_done;
   int          presented;
@@ -88,7 +88,9 @@ module tb_pool;
     logic sign;
     sign = 1'($urandom_range(0, 1));
     if ($urandom_range(0, 99) < special_pct) begin
-      case ($urandom_range(0, 4))
+      case ($urandom_range(
+          0, 4
+      ))
         0:       return 16'h7C00;
         1:       return 16'hFC00;
         2:       return 16'h7E00;
@@ -96,7 +98,9 @@ module tb_pool;
         default: return 16'hFFFF;
       endcase
     end
-    case ($urandom_range(0, 9))
+    case ($urandom_range(
+        0, 9
+    ))
       0:       return {sign, 15'h0000};
       1:       return {sign, 5'd0, 10'($urandom_range(1, 1023))};
       2:       return {sign, 15'h7BFF};
@@ -114,10 +118,10 @@ module tb_pool;
   endfunction
 
   // One row: record bytes, model update and release lanes
-  function automatic void push_row(int job_index, int dim, logic [15:0] weight,
-                                   logic [15:0] scale, logic [15:0] bias, int pattern,
-                                   bit bag_first, bit bag_last, bit job_last);
-    logic [7:0]    record[RECORD_BYTES];
+  function automatic void push_row(int job_index, int dim, logic [15:0] weight, logic [15:0] scale,
+                                   logic [15:0] bias, int pattern, bit bag_first, bit bag_last,
+                                   bit job_last);
+    logic [   7:0] record  [RECORD_BYTES];
     bit   [2047:0] nibbles;
     int            lines;
     rel_t          lane;
@@ -127,7 +131,7 @@ module tb_pool;
     record[1] = scale[15:8];
     record[2] = bias[7:0];
     record[3] = bias[15:8];
-    nibbles = '0;
+    nibbles   = '0;
     for (int i = 0; i < dim / 2; i++) begin
       if (pattern >= 0) record[4+i] = {4'(pattern), 4'(pattern)};
       nibbles[8*i+:8] = record[4+i];
@@ -218,8 +222,8 @@ module tb_pool;
   // Job generators
   // ==========================================================================
   // A bag of rows and skipped indices, possibly dropped at its end
-  function automatic void gen_bag(int job_index, int rows, int skip_pct, int special_pct,
-                                  bit drop, bit job_last_here);
+  function automatic void gen_bag(int job_index, int rows, int skip_pct, int special_pct, bit drop,
+                                  bit job_last_here);
     int          dim;
     bit          weighted;
     bit          last;
@@ -237,8 +241,8 @@ module tb_pool;
           push_token(job_index, i == 0, last, 1'b0, last && job_last_here);
         end else begin
           weight = weighted ? random_weight(special_pct) : FP16_ONE;
-          push_row(job_index, dim, weight, random_value(special_pct), random_value(special_pct),
-                   -1, i == 0, last, last && job_last_here);
+          push_row(job_index, dim, weight, random_value(special_pct), random_value(special_pct), -1,
+                   i == 0, last, last && job_last_here);
         end
       end
       if (drop) push_token(job_index, 1'b0, 1'b1, 1'b1, job_last_here);
@@ -279,25 +283,32 @@ module tb_pool;
       endcase
     end
     for (int i = 0; i < dim; i++)
-      if (evn_model_bag_result(i) != 16'h3C03)
-        $fatal(1, "model gives %h for the nine-row case, element %0d", evn_model_bag_result(i), i);
+    if (evn_model_bag_result(i) != 16'h3C03)
+      $fatal(1, "model gives %h for the nine-row case, element %0d", evn_model_bag_result(i), i);
     expect_bag(job_index, dim);
     expect_job_end(job_index);
   endfunction
 
   // Special values in every operand position
   function automatic void gen_special_cases(int dim);
-    logic [15:0] specials[8] = '{16'h7C00, 16'hFC00, 16'h7E00, 16'h7D55, 16'h0001, 16'h8000,
-                                 16'h0000, 16'h7BFF};
+    logic [15:0] specials[8] = '{
+        16'h7C00,
+        16'hFC00,
+        16'h7E00,
+        16'h7D55,
+        16'h0001,
+        16'h8000,
+        16'h0000,
+        16'h7BFF
+    };
     int job_index;
     job_index = new_job(dim, 1'b1, 24);
     for (int b = 0; b < 24; b++) begin
       evn_model_bag_begin(dim);
       for (int r = 0; r < 3; r++)
-        push_row(job_index, dim, specials[(b + r) % 8],
-                 r == 0 ? specials[b % 8] : random_value(0),
-                 r == 1 ? specials[(b / 3) % 8] : random_value(0), (b % 4 == 0) ? 0 : -1,
-                 r == 0, r == 2, (b == 23) && (r == 2));
+      push_row(job_index, dim, specials[(b+r)%8], r == 0 ? specials[b%8] : random_value(0),
+               r == 1 ? specials[(b/3)%8] : random_value(0), (b % 4 == 0) ? 0 : -1, r == 0, r == 2,
+               (b == 23) && (r == 2));
       expect_bag(job_index, dim);
     end
     expect_job_end(job_index);
@@ -316,7 +327,7 @@ module tb_pool;
     logic [15:0] half_step;
     job_index = new_job(dim, 1'b0, 16);
     for (int b = 0; b < 16; b++) begin
-      exponent = $urandom_range(2, 29);
+      exponent   = $urandom_range(2, 29);
       base_value = {1'($urandom_range(0, 1)), 5'(exponent), 10'($urandom_range(0, 1023))};
       half_step  = power_of_two(exponent - 26) | {1'($urandom_range(0, 1)), 15'd0};
       evn_model_bag_begin(dim);
@@ -334,7 +345,7 @@ module tb_pool;
     int count;
     count = 0;
     while (count < lane_q.size() && count < ROB_PORTS && lane_q[count].job < next_broadcast)
-      count++;
+    count++;
     return count;
   endfunction
 
@@ -355,9 +366,13 @@ module tb_pool;
              beats_checked, vec.job_end, vec.first, vec.last, vec.slot, expected.job_end,
              expected.first, expected.last, expected.slot);
       for (int j = 0; j < 16; j++)
-        if (!expected.job_end && vec.data[16*j+:16] !== expected.data[16*j+:16])
-          $display("  element %0d of beat: seen %h expected %h", j, vec.data[16*j+:16],
-                   expected.data[16*j+:16]);
+      if (!expected.job_end && vec.data[16*j+:16] !== expected.data[16*j+:16])
+        $display(
+            "  element %0d of beat: seen %h expected %h",
+            j,
+            vec.data[16*j+:16],
+            expected.data[16*j+:16]
+        );
       if (errors >= 10) $fatal(1, "too many mismatches");
     end
     if (vec.job_end) jobs_done++;
@@ -367,9 +382,9 @@ module tb_pool;
     cycle++;
     if (cycle > WATCHDOG) $fatal(1, "watchdog: %0d cycles", cycle);
     if (!rst_n) begin
-      job_valid     <= 1'b0;
-      rel_valid     <= '0;
-      vec_ready     <= 1'($urandom_range(0, 1));
+      job_valid <= 1'b0;
+      rel_valid <= '0;
+      vec_ready <= 1'($urandom_range(0, 1));
       presented     = 0;
       last_progress = cycle;
     end else begin
@@ -411,7 +426,9 @@ module tb_pool;
       // Job broadcast once the slot's previous job has ended
       job_valid <= 1'b0;
       if (next_broadcast < jobs.size() && jobs_done >= next_broadcast - (JOB_SLOTS - 1) &&
-          (full_rate || $urandom_range(0, 99) >= broadcast_gap_pct)) begin
+          (full_rate || $urandom_range(
+              0, 99
+          ) >= broadcast_gap_pct)) begin
         job_valid <= 1'b1;
         job       <= jobs[next_broadcast];
         next_broadcast++;
@@ -420,8 +437,13 @@ module tb_pool;
       vec_ready <= full_rate || ($urandom_range(0, 99) < ready_pct);
 
       if (cycle - last_progress > STALL_LIMIT)
-        $fatal(1, "no progress for %0d cycles: %0d lanes and %0d beats outstanding",
-               STALL_LIMIT, lane_q.size(), expect_q.size());
+        $fatal(
+            1,
+            "no progress for %0d cycles: %0d lanes and %0d beats outstanding",
+            STALL_LIMIT,
+            lane_q.size(),
+            expect_q.size()
+        );
     end
   end
 
@@ -439,8 +461,7 @@ module tb_pool;
   endtask
 
   task automatic wait_idle();
-    while (lane_q.size() > 0 || expect_q.size() > 0 || next_broadcast < jobs.size())
-      @(negedge clk);
+    while (lane_q.size() > 0 || expect_q.size() > 0 || next_broadcast < jobs.size()) @(negedge clk);
     repeat (20) @(negedge clk);
     if (vec_valid) begin
       errors++;
@@ -459,9 +480,9 @@ module tb_pool;
     for (int n = 0; n < count; n++) begin
       dim = 32 * $urandom_range(1, DIM_LIMIT / 32);
       while (lane_q.size() > 2000) @(negedge clk);
-      gen_job(dim, 1'($urandom_range(0, 1)), $urandom_range(0, 6),
-              ($urandom_range(0, 7) == 0) ? 300 : 24, $urandom_range(0, 1) ? 10 : 0,
-              ($urandom_range(0, 3) == 0) ? 3 : 0, 1'b1);
+      gen_job(dim, 1'($urandom_range(0, 1)), $urandom_range(0, 6), ($urandom_range(0, 7
+              ) == 0) ? 300 : 24, $urandom_range(0, 1) ? 10 : 0, ($urandom_range(0, 3
+              ) == 0) ? 3 : 0, 1'b1);
     end
   endtask
 
@@ -475,8 +496,8 @@ module tb_pool;
     for (int b = 0; b < bags; b++) begin
       evn_model_bag_begin(dim);
       for (int r = 0; r < 64; r++)
-        push_row(job_index, dim, random_weight(0), random_value(0), random_value(0), -1, r == 0,
-                 r == 63, (b == bags - 1) && (r == 63));
+      push_row(job_index, dim, random_weight(0), random_value(0), random_value(0), -1, r == 0,
+               r == 63, (b == bags - 1) && (r == 63));
       expect_bag(job_index, dim);
     end
     expect_job_end(job_index);
@@ -590,7 +611,9 @@ module tb_pool;
   // Assertions
   // ==========================================================================
   assert property (@(posedge clk) disable iff (!rst_n) vec_valid && !vec_ready |=>
-                   vec_valid && $stable(vec))
+                   vec_valid && $stable(
+      vec
+  ))
   else $error("o_vec changed or dropped while stalled");
 
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown({vec_valid, rel_ready}))

@@ -3,22 +3,22 @@
 // ============================================================================
 
 module tb_rob #(
-  parameter int NUM_CHANNELS = 4,
-  parameter int ROB_LINES    = 1024
+    parameter int NUM_CHANNELS = 4,
+    parameter int ROB_LINES    = 1024
 );
   import evn_pkg::*;
 
   // ==========================================================================
   // Settings
   // ==========================================================================
-  localparam int  PART_LINES    = ROB_LINES / NUM_CHANNELS;
-  localparam int  WATCHDOG      = 2_000_000;
-  localparam int  STALL_LIMIT   = 5_000;
-  localparam int  STRESS_CYCLES = 20_000;
-  localparam int  RATE_WARMUP   = 500;
-  localparam int  RATE_WINDOW   = 4_000;
-  localparam int  RATE_REORDER  = 16;
-  localparam real RATE_MARGIN   = 0.98;
+  localparam int PART_LINES = ROB_LINES / NUM_CHANNELS;
+  localparam int WATCHDOG = 2_000_000;
+  localparam int STALL_LIMIT = 5_000;
+  localparam int STRESS_CYCLES = 20_000;
+  localparam int RATE_WARMUP = 500;
+  localparam int RATE_WINDOW = 4_000;
+  localparam int RATE_REORDER = 16;
+  localparam real RATE_MARGIN = 0.98;
 
   typedef struct {
     order_t entry;
@@ -37,75 +37,75 @@ module tb_rob #(
   // ==========================================================================
   // Clock, reset and DUT
   // ==========================================================================
-  logic                         clk = 1'b0;
-  logic                         rst_n;
-  logic [1:0]                   ord_valid;
-  order_t [1:0]                 ord;
-  logic [2:0]                   ord_free;
-  logic [NUM_CHANNELS-1:0][2:0] line_free;
-  logic [NUM_CHANNELS-1:0]      wr_valid;
-  rob_wr_t [NUM_CHANNELS-1:0]   wr;
-  logic [ROB_PORTS-1:0]         rel_valid;
-  rel_t [ROB_PORTS-1:0]         rel;
-  logic                         rel_ready;
+  logic                            clk = 1'b0;
+  logic                            rst_n;
+  logic    [             1:0]      ord_valid;
+  order_t  [             1:0]      ord;
+  logic    [             2:0]      ord_free;
+  logic    [NUM_CHANNELS-1:0][2:0] line_free;
+  logic    [NUM_CHANNELS-1:0]      wr_valid;
+  rob_wr_t [NUM_CHANNELS-1:0]      wr;
+  logic    [   ROB_PORTS-1:0]      rel_valid;
+  rel_t    [   ROB_PORTS-1:0]      rel;
+  logic                            rel_ready;
 
   always #5 clk = ~clk;
 
   evn_rob #(
-    .NUM_CHANNELS(NUM_CHANNELS),
-    .ROB_LINES   (ROB_LINES)
+      .NUM_CHANNELS(NUM_CHANNELS),
+      .ROB_LINES   (ROB_LINES)
   ) dut (
-    .i_clk      (clk),
-    .i_rst_n    (rst_n),
-    .i_ord_valid(ord_valid),
-    .i_ord      (ord),
-    .o_ord_free (ord_free),
-    .o_line_free(line_free),
-    .i_wr_valid (wr_valid),
-    .i_wr       (wr),
-    .o_rel_valid(rel_valid),
-    .o_rel      (rel),
-    .i_rel_ready(rel_ready)
+      .i_clk      (clk),
+      .i_rst_n    (rst_n),
+      .i_ord_valid(ord_valid),
+      .i_ord      (ord),
+      .o_ord_free (ord_free),
+      .o_line_free(line_free),
+      .i_wr_valid (wr_valid),
+      .i_wr       (wr),
+      .o_rel_valid(rel_valid),
+      .o_rel      (rel),
+      .i_rel_ready(rel_ready)
   );
 
   // ==========================================================================
   // Testbench state
   // ==========================================================================
-  lane_t             expect_q[$];
-  pending_t          pending[NUM_CHANNELS][$];
-  logic [LINE_W-1:0] line_data[NUM_CHANNELS][PART_LINES][$];
-  int                alloc_ptr[NUM_CHANNELS];
-  int                line_credits[NUM_CHANNELS];
-  int                order_credits;
-  int unsigned       seq_counter;
-  int unsigned       write_counter;
-  int                rate_channel;
-  order_t            planned;
-  bit                planned_valid;
+  lane_t                    expect_q          [           $];
+  pending_t                 pending           [NUM_CHANNELS] [         $];
+  logic        [LINE_W-1:0] line_data         [NUM_CHANNELS] [PART_LINES] [$];
+  int                       alloc_ptr         [NUM_CHANNELS];
+  int                       line_credits      [NUM_CHANNELS];
+  int                       order_credits;
+  int unsigned              seq_counter;
+  int unsigned              write_counter;
+  int                       rate_channel;
+  order_t                   planned;
+  bit                       planned_valid;
 
-  bit                generate_on;
-  bit                rate_shape;
-  int                reorder_window;
-  int                max_delay;
-  int                write_pct;
-  int                ready_pct;
-  int                push_pct;
+  bit                       generate_on;
+  bit                       rate_shape;
+  int                       reorder_window;
+  int                       max_delay;
+  int                       write_pct;
+  int                       ready_pct;
+  int                       push_pct;
 
-  longint            cycle;
-  longint            last_progress;
-  int                errors;
-  longint            lanes_checked;
-  longint            entries_pushed;
+  longint                   cycle;
+  longint                   last_progress;
+  int                       errors;
+  longint                   lanes_checked;
+  longint                   entries_pushed;
 
-  bit                measuring;
-  longint            lanes_released;
-  longint            lines_released;
-  longint            first_release;
-  longint            last_release;
-  longint            full_write_cycles;
-  longint            measured_cycles;
-  int                release_lanes[$];
-  longint            release_cycles[$];
+  bit                       measuring;
+  longint                   lanes_released;
+  longint                   lines_released;
+  longint                   first_release;
+  longint                   last_release;
+  longint                   full_write_cycles;
+  longint                   measured_cycles;
+  int                       release_lanes     [           $];
+  longint                   release_cycles    [           $];
 
   // ==========================================================================
   // Entry planning
@@ -173,8 +173,14 @@ module tb_rob #(
 
     total = int'(entry.count0) + (entry.pieces > 1 ? int'(entry.count1) : 0);
     if (entry.pieces == 0) begin
-      lane          = '{entry: entry, has_line: 1'b0, row_first: 1'b1, row_last: 1'b1,
-                        channel: 0, line: 0};
+      lane = '{
+          entry: entry,
+          has_line: 1'b0,
+          row_first: 1'b1,
+          row_last: 1'b1,
+          channel: 0,
+          line: 0
+      };
       expect_q.push_back(lane);
       return 1'b1;
     end
@@ -195,7 +201,7 @@ module tb_rob #(
         lane.line      = (first_line + k) % PART_LINES;
         expect_q.push_back(lane);
         pending[piece_channel].push_back('{line: lane.line,
-                                           ready_cycle: cycle + 1 + $urandom_range(0, max_delay)});
+                                         ready_cycle: cycle + 1 + $urandom_range(0, max_delay)});
         lane_index++;
       end
     end
@@ -207,8 +213,8 @@ module tb_rob #(
   // Release check
   // ==========================================================================
   function automatic void check_lane(rel_t seen);
-    lane_t             expected;
-    logic [LINE_W-1:0] data;
+    lane_t              expected;
+    logic  [LINE_W-1:0] data;
 
     if (expect_q.size() == 0) begin
       errors++;
@@ -225,12 +231,12 @@ module tb_rob #(
         (expected.has_line && (seen.row_first !== expected.row_first ||
                                seen.row_last !== expected.row_last))) begin
       errors++;
-      $error("lane %0d (seq %0d): seen has_line %0b first %0b last %0b seq %0d flags %b%b%b%b, expected %0b %0b %0b %0d %b%b%b%b",
-             lanes_checked, expected.entry.seq, seen.has_line, seen.row_first, seen.row_last,
-             seen.seq, seen.bag_first, seen.bag_last, seen.bag_drop, seen.job_last,
-             expected.has_line, expected.row_first, expected.row_last, expected.entry.seq,
-             expected.entry.bag_first, expected.entry.bag_last, expected.entry.bag_drop,
-             expected.entry.job_last);
+      $error(
+          "lane %0d (seq %0d): seen has_line %0b first %0b last %0b seq %0d flags %b%b%b%b, expected %0b %0b %0b %0d %b%b%b%b",
+          lanes_checked, expected.entry.seq, seen.has_line, seen.row_first, seen.row_last,
+          seen.seq, seen.bag_first, seen.bag_last, seen.bag_drop, seen.job_last, expected.has_line,
+          expected.row_first, expected.row_last, expected.entry.seq, expected.entry.bag_first,
+          expected.entry.bag_last, expected.entry.bag_drop, expected.entry.job_last);
     end
 
     if (expected.has_line) begin
@@ -257,14 +263,14 @@ module tb_rob #(
     cycle++;
     if (cycle > WATCHDOG) $fatal(1, "watchdog: %0d cycles", cycle);
     if (!rst_n) begin
-      ord_valid     <= '0;
-      wr_valid      <= '0;
-      rel_ready     <= 1'($urandom_range(0, 1));
+      ord_valid <= '0;
+      wr_valid  <= '0;
+      rel_ready <= 1'($urandom_range(0, 1));
       last_progress = cycle;
     end else begin
-      int  pushed;
-      bit  all_written;
-      int  pick;
+      int pushed;
+      bit all_written;
+      int pick;
 
       // Release
       if ((|rel_valid) && rel_ready) begin
@@ -311,7 +317,7 @@ module tb_rob #(
             planned_valid = 1'b1;
           end
           if (try_push(planned)) begin
-            ord[i]        <= planned;
+            ord[i] <= planned;
             planned_valid = 1'b0;
             pushed++;
           end
@@ -326,8 +332,8 @@ module tb_rob #(
         bit      do_write;
         do_write = 1'b0;
         if (pending[c].size() > 0 && $urandom_range(0, 99) < write_pct) begin
-          pick = $urandom_range(0, (pending[c].size() < reorder_window ?
-                                    pending[c].size() : reorder_window) - 1);
+          pick = $urandom_range(
+              0, (pending[c].size() < reorder_window ? pending[c].size() : reorder_window) - 1);
           if (pending[c][pick].ready_cycle > cycle) pick = 0;
           if (pending[c][pick].ready_cycle <= cycle) begin
             do_write   = 1'b1;
@@ -353,8 +359,9 @@ module tb_rob #(
       rel_ready <= ($urandom_range(0, 99) < ready_pct);
 
       if ((expect_q.size() > 0) && (cycle - last_progress > STALL_LIMIT))
-        $fatal(1, "no release for %0d cycles with %0d lanes outstanding", STALL_LIMIT,
-               expect_q.size());
+        $fatal(
+            1, "no release for %0d cycles with %0d lanes outstanding", STALL_LIMIT, expect_q.size()
+        );
     end
   end
 
@@ -429,8 +436,8 @@ module tb_rob #(
     last_release   = -1;
     release_lanes.delete();
     release_cycles.delete();
-    measuring      = 1'b1;
-    ready_pct      = 100;
+    measuring = 1'b1;
+    ready_pct = 100;
     while (expect_q.size() > 0) @(negedge clk);
     measuring = 1'b0;
     if (release_lanes.size() < 4) begin
@@ -440,9 +447,10 @@ module tb_rob #(
       lanes = 0;
       for (int i = 3; i < release_lanes.size(); i++) lanes += release_lanes[i];
       rate = real'(lanes) / real'(release_cycles[release_lanes.size()-1] - release_cycles[3] + 1);
-      $display("backlog release: %0d lanes (%0d lines) in %0d cycles, first three cycles %0d, %0d and %0d lanes, then %.3f lanes per cycle",
-               lanes_released, lines_released, last_release - first_release + 1, release_lanes[0],
-               release_lanes[1], release_lanes[2], rate);
+      $display(
+          "backlog release: %0d lanes (%0d lines) in %0d cycles, first three cycles %0d, %0d and %0d lanes, then %.3f lanes per cycle",
+          lanes_released, lines_released, last_release - first_release + 1, release_lanes[0],
+          release_lanes[1], release_lanes[2], rate);
       if (rate < ROB_PORTS * RATE_MARGIN) begin
         errors++;
         $error("backlog release %.3f lanes per cycle is below %0d", rate, ROB_PORTS);
@@ -470,8 +478,9 @@ module tb_rob #(
     rate        = real'(lines_released) / real'(measured_cycles);
     write_share = real'(full_write_cycles) / real'(measured_cycles);
     target      = (NUM_CHANNELS < ROB_PORTS) ? real'(NUM_CHANNELS) : real'(ROB_PORTS);
-    $display("streaming release: %0d lines in %0d cycles, %.3f lines per cycle, every partition written in %.1f%% of cycles, target %.1f",
-             lines_released, measured_cycles, rate, 100.0 * write_share, target);
+    $display(
+        "streaming release: %0d lines in %0d cycles, %.3f lines per cycle, every partition written in %.1f%% of cycles, target %.1f",
+        lines_released, measured_cycles, rate, 100.0 * write_share, target);
     if (write_share < RATE_MARGIN) begin
       errors++;
       $error("partitions were written in only %.1f%% of cycles", 100.0 * write_share);
@@ -548,7 +557,11 @@ module tb_rob #(
   else $error("release lanes not valid as a prefix: %b", rel_valid);
 
   assert property (@(posedge clk) disable iff (!rst_n) (|rel_valid) && !rel_ready |=>
-                   rel_valid == $past(rel_valid) && rel == $past(rel))
+                   rel_valid == $past(
+      rel_valid
+  ) && rel == $past(
+      rel
+  ))
   else $error("release lanes changed while stalled");
 
   assert property (@(posedge clk) disable iff (!rst_n) ord_free <= 3'd4)
@@ -559,8 +572,9 @@ module tb_rob #(
     else $error("o_line_free[%0d] above four", c);
   end
 
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   !$isunknown({rel_valid, ord_free, line_free}))
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+      {rel_valid, ord_free, line_free}
+  ))
   else $error("release valid or credit output unknown");
 
   // Edges seen in reset. The quiet check starts at the second one, because

@@ -3,9 +3,9 @@
 // ============================================================================
 
 module tb_sched #(
-  parameter int NUM_BANKS = 16,
-  parameter int RQ_DEPTH  = 64,
-  parameter int WQ_DEPTH  = 64
+    parameter int NUM_BANKS = 16,
+    parameter int RQ_DEPTH  = 64,
+    parameter int WQ_DEPTH  = 64
 );
   import evn_pkg::*;
 
@@ -13,32 +13,32 @@ module tb_sched #(
   // Settings
   // ==========================================================================
   localparam int BANKS_PER_GROUP = NUM_BANKS / NUM_BANK_GROUPS;
-  localparam int TAG_SPACE       = 1 << ROB_LINE_W;
-  localparam int NEVER           = -1_000_000;
-  localparam int WATCHDOG        = 400_000;
-  localparam int AGE_SLACK       = 4;
-  localparam int STABLE_CYCLES   = 4;
-  localparam int ALL_REF_BOUND   = 400;
-  localparam int MAX_ERRORS      = 20;
+  localparam int TAG_SPACE = 1 << ROB_LINE_W;
+  localparam int NEVER = -1_000_000;
+  localparam int WATCHDOG = 400_000;
+  localparam int AGE_SLACK = 4;
+  localparam int STABLE_CYCLES = 4;
+  localparam int ALL_REF_BOUND = 400;
+  localparam int MAX_ERRORS = 20;
 
   // Device timing in tCK, the reset values of the timing table
-  localparam int T_RCD_CK   = 15;
-  localparam int T_RP_CK    = 15;
-  localparam int T_RAS_CK   = 34;
-  localparam int T_RC_CK    = 48;
-  localparam int T_RTP_CK   = 6;
-  localparam int T_WR_CK    = 28;
-  localparam int T_RRD_CK   = 4;
-  localparam int T_FAW_CK   = 20;
-  localparam int T_CCDS_CK  = 2;
-  localparam int T_CCDL_CK  = 4;
-  localparam int T_WTRS_CK  = 10;
-  localparam int T_WTRL_CK  = 16;
-  localparam int T_RTW_CK   = 8;
+  localparam int T_RCD_CK = 15;
+  localparam int T_RP_CK = 15;
+  localparam int T_RAS_CK = 34;
+  localparam int T_RC_CK = 48;
+  localparam int T_RTP_CK = 6;
+  localparam int T_WR_CK = 28;
+  localparam int T_RRD_CK = 4;
+  localparam int T_FAW_CK = 20;
+  localparam int T_CCDS_CK = 2;
+  localparam int T_CCDL_CK = 4;
+  localparam int T_WTRS_CK = 10;
+  localparam int T_WTRL_CK = 16;
+  localparam int T_RTW_CK = 8;
   localparam int T_RFCAB_CK = 280;
   localparam int T_RFCPB_CK = 140;
-  localparam int T_PBR_CK   = 72;
-  localparam int T_RPAB_CK  = 17;
+  localparam int T_PBR_CK = 72;
+  localparam int T_RPAB_CK = 17;
 
   // Column spacing of the timing model, +TCCD_S and +TCCD_L, at most the
   // reset values above, which the wait bounds below assume
@@ -56,34 +56,34 @@ module tb_sched #(
   // most tFAW - 3 tRRD more. The stand-in's own refreshes are taken per
   // force (bank_ref_bound), refused offers to the bank as they happen.
   localparam int FORCE_LAST_COL_CK = 3 + (MAX_REC_BURSTS - 1) * T_CCDL_CK;
-  localparam int FORCE_PRE_RD_CK   = FORCE_LAST_COL_CK + T_RTP_CK;
-  localparam int FORCE_PRE_WR_CK   = 3 + T_WR_CK;
-  localparam int FORCE_PRE_ACT_CK  = 1 + T_RAS_CK;
+  localparam int FORCE_PRE_RD_CK = FORCE_LAST_COL_CK + T_RTP_CK;
+  localparam int FORCE_PRE_WR_CK = 3 + T_WR_CK;
+  localparam int FORCE_PRE_ACT_CK = 1 + T_RAS_CK;
   localparam int FORCE_PRE_CK      = FORCE_PRE_RD_CK > FORCE_PRE_WR_CK
                                      ? (FORCE_PRE_RD_CK > FORCE_PRE_ACT_CK ? FORCE_PRE_RD_CK : FORCE_PRE_ACT_CK)
                                      : (FORCE_PRE_WR_CK > FORCE_PRE_ACT_CK ? FORCE_PRE_WR_CK : FORCE_PRE_ACT_CK);
-  localparam int BANK_NEED_CK      = FORCE_PRE_CK + T_RP_CK + T_FAW_CK - 3 * T_RRD_CK;
+  localparam int BANK_NEED_CK = FORCE_PRE_CK + T_RP_CK + T_FAW_CK - 3 * T_RRD_CK;
   // margin: two cycles for the stand-in to see the bank closed and offer
   // the REFPB, one for slot rounding
-  localparam int BANK_REF_MARGIN   = 3;
+  localparam int BANK_REF_MARGIN = 3;
 
   // ==========================================================================
   // Types
   // ==========================================================================
   typedef struct {
-    int act   [MAX_BANKS];
-    int pre   [MAX_BANKS];
-    int rd    [MAX_BANKS];
-    int wr    [MAX_BANKS];
-    int refpb [MAX_BANKS];
-    bit open  [MAX_BANKS];
-    int row   [MAX_BANKS];
-    int rd_bg [NUM_BANK_GROUPS];
-    int wr_bg [NUM_BANK_GROUPS];
+    int act[MAX_BANKS];
+    int pre[MAX_BANKS];
+    int rd[MAX_BANKS];
+    int wr[MAX_BANKS];
+    int refpb[MAX_BANKS];
+    bit open[MAX_BANKS];
+    int row[MAX_BANKS];
+    int rd_bg[NUM_BANK_GROUPS];
+    int wr_bg[NUM_BANK_GROUPS];
     int rd_any;
     int wr_any;
     int actref;
-    int faw   [4];
+    int faw[4];
     int refpb_any;
     int refpb_bank;
     int preab;
@@ -113,8 +113,8 @@ module tb_sched #(
     int                    older;
     logic [LINE_W-1:0]     data;
     logic [LINE_BYTES-1:0] mask;
-    logic [LINE_W-1:0]     expect_data [16];
-    bit                    expect_changed [16];
+    logic [LINE_W-1:0]     expect_data[16];
+    bit                    expect_changed[16];
   } request_t;
 
   typedef enum int {
@@ -132,187 +132,187 @@ module tb_sched #(
   // ==========================================================================
   // Clock, reset and DUT
   // ==========================================================================
-  logic                  clk = 1'b0;
-  logic                  rst_n;
-  sched_cfg_t            cfg;
-  logic                  rd_valid;
-  rd_piece_t             rd;
-  logic                  rd_credit;
-  logic                  wr_valid;
-  wr_burst_t             wr;
-  logic                  wr_credit;
-  logic                  fence_wait;
-  logic                  col_valid;
-  phy_cmd_t              col;
-  logic                  col_grant;
-  logic                  row_valid;
-  phy_cmd_t              row;
-  logic                  row_grant;
-  logic [LINE_W-1:0]     wr_data;
-  logic [LINE_BYTES-1:0] wr_mask;
-  logic [NUM_BANKS-1:0]  rdy_act;
-  logic [NUM_BANKS-1:0]  rdy_pre;
-  logic [NUM_BANKS-1:0]  rdy_rd;
-  logic [NUM_BANKS-1:0]  rdy_wr;
-  logic [1:0]            issue_valid;
-  phy_cmd_t [1:0]        issue;
-  logic [NUM_BANKS-1:0]  act_block;
-  logic [NUM_BANKS-1:0]  bank_force;
-  logic [NUM_BANKS-1:0]  bank_busy;
-  logic [NUM_BANKS-1:0]  rd_pending;
-  logic [NUM_BANKS-1:0]  wr_pending;
-  logic                  drain;
+  logic                        clk = 1'b0;
+  logic                        rst_n;
+  sched_cfg_t                  cfg;
+  logic                        rd_valid;
+  rd_piece_t                   rd;
+  logic                        rd_credit;
+  logic                        wr_valid;
+  wr_burst_t                   wr;
+  logic                        wr_credit;
+  logic                        fence_wait;
+  logic                        col_valid;
+  phy_cmd_t                    col;
+  logic                        col_grant;
+  logic                        row_valid;
+  phy_cmd_t                    row;
+  logic                        row_grant;
+  logic       [    LINE_W-1:0] wr_data;
+  logic       [LINE_BYTES-1:0] wr_mask;
+  logic       [ NUM_BANKS-1:0] rdy_act;
+  logic       [ NUM_BANKS-1:0] rdy_pre;
+  logic       [ NUM_BANKS-1:0] rdy_rd;
+  logic       [ NUM_BANKS-1:0] rdy_wr;
+  logic       [           1:0] issue_valid;
+  phy_cmd_t   [           1:0] issue;
+  logic       [ NUM_BANKS-1:0] act_block;
+  logic       [ NUM_BANKS-1:0] bank_force;
+  logic       [ NUM_BANKS-1:0] bank_busy;
+  logic       [ NUM_BANKS-1:0] rd_pending;
+  logic       [ NUM_BANKS-1:0] wr_pending;
+  logic                        drain;
 
   always #5 clk = ~clk;
 
   evn_sched #(
-    .NUM_BANKS (NUM_BANKS),
-    .RQ_DEPTH  (RQ_DEPTH),
-    .WQ_DEPTH  (WQ_DEPTH)
+      .NUM_BANKS(NUM_BANKS),
+      .RQ_DEPTH (RQ_DEPTH),
+      .WQ_DEPTH (WQ_DEPTH)
   ) dut (
-    .i_clk         (clk),
-    .i_rst_n       (rst_n),
-    .i_cfg         (cfg),
-    .i_rd_valid    (rd_valid),
-    .i_rd          (rd),
-    .o_rd_credit   (rd_credit),
-    .i_wr_valid    (wr_valid),
-    .i_wr          (wr),
-    .o_wr_credit   (wr_credit),
-    .i_fence_wait  (fence_wait),
-    .o_col_valid   (col_valid),
-    .o_col         (col),
-    .i_col_grant   (col_grant),
-    .o_row_valid   (row_valid),
-    .o_row         (row),
-    .i_row_grant   (row_grant),
-    .o_wr_data     (wr_data),
-    .o_wr_mask     (wr_mask),
-    .i_rdy_act     (rdy_act),
-    .i_rdy_pre     (rdy_pre),
-    .i_rdy_rd      (rdy_rd),
-    .i_rdy_wr      (rdy_wr),
-    .i_issue_valid (issue_valid),
-    .i_issue       (issue),
-    .i_act_block   (act_block),
-    .i_bank_force  (bank_force),
-    .o_bank_busy   (bank_busy),
-    .o_rd_pending  (rd_pending),
-    .o_wr_pending  (wr_pending),
-    .o_drain       (drain)
+      .i_clk        (clk),
+      .i_rst_n      (rst_n),
+      .i_cfg        (cfg),
+      .i_rd_valid   (rd_valid),
+      .i_rd         (rd),
+      .o_rd_credit  (rd_credit),
+      .i_wr_valid   (wr_valid),
+      .i_wr         (wr),
+      .o_wr_credit  (wr_credit),
+      .i_fence_wait (fence_wait),
+      .o_col_valid  (col_valid),
+      .o_col        (col),
+      .i_col_grant  (col_grant),
+      .o_row_valid  (row_valid),
+      .o_row        (row),
+      .i_row_grant  (row_grant),
+      .o_wr_data    (wr_data),
+      .o_wr_mask    (wr_mask),
+      .i_rdy_act    (rdy_act),
+      .i_rdy_pre    (rdy_pre),
+      .i_rdy_rd     (rdy_rd),
+      .i_rdy_wr     (rdy_wr),
+      .i_issue_valid(issue_valid),
+      .i_issue      (issue),
+      .i_act_block  (act_block),
+      .i_bank_force (bank_force),
+      .o_bank_busy  (bank_busy),
+      .o_rd_pending (rd_pending),
+      .o_wr_pending (wr_pending),
+      .o_drain      (drain)
   );
 
   // ==========================================================================
   // Testbench state
   // ==========================================================================
-  int                    cyc = 0;
-  timing_state_t         ts;
-  bit                    refuse_col;
-  bit                    refuse_row;
-  logic                  ref_valid;
-  phy_cmd_t              ref_cmd;
-  logic                  ref_grant;
-  logic [NUM_BANKS-1:0]  act_block_q;
-  phy_cmd_t              slot_cmd [2];
-  int                    slot_src [2];
+  int                             cyc = 0;
+  timing_state_t                  ts;
+  bit                             refuse_col;
+  bit                             refuse_row;
+  logic                           ref_valid;
+  phy_cmd_t                       ref_cmd;
+  logic                           ref_grant;
+  logic           [NUM_BANKS-1:0] act_block_q;
+  phy_cmd_t                       slot_cmd           [              2];
+  int                             slot_src           [              2];
 
   // scoreboard
-  request_t              reqs [int];
-  int                    pending [$];
-  int                    tag_owner [TAG_SPACE];
-  logic [LINE_W-1:0]     dev_mem [longint];
-  logic [LINE_W-1:0]     ref_mem [longint];
-  stim_t                 stim_q [$];
-  int                    next_id;
-  int                    tag_next;
-  longint                order_next;
-  int                    drv_rd_id;
-  int                    drv_wr_id;
-  int                    rd_credits;
-  int                    wr_credits;
-  int                    rd_accepted;
-  int                    wr_accepted;
-  int                    rd_done;
-  int                    wr_done;
-  int                    rd_credit_total;
-  int                    wr_credit_total;
-  int                    wr_due_id;
-  longint                wr_due_key;
-  int                    errors;
-  int                    aged_order_count;
-  string                 aged_order_first;
-  bit                    trace;
+  request_t                       reqs               [int];
+  int                             pending            [              $];
+  int                             tag_owner          [      TAG_SPACE];
+  logic           [   LINE_W-1:0] dev_mem            [longint];
+  logic           [   LINE_W-1:0] ref_mem            [longint];
+  stim_t                          stim_q             [              $];
+  int                             next_id;
+  int                             tag_next;
+  longint                         order_next;
+  int                             drv_rd_id;
+  int                             drv_wr_id;
+  int                             rd_credits;
+  int                             wr_credits;
+  int                             rd_accepted;
+  int                             wr_accepted;
+  int                             rd_done;
+  int                             wr_done;
+  int                             rd_credit_total;
+  int                             wr_credit_total;
+  int                             wr_due_id;
+  longint                         wr_due_key;
+  int                             errors;
+  int                             aged_order_count;
+  string                          aged_order_first;
+  bit                             trace;
 
   // stimulus controls
-  bit                    stim_go;
-  bit                    grant_go;
-  bit                    stream_on;
-  int                    stream_bank_lo;
-  int                    stream_bank_hi;
-  int                    refuse_pct;
-  bit                    gen_on;
-  int                    gen_left;
-  int                    gen_rate;
-  int                    gen_write_pct;
-  int                    gen_rows;
-  int                    gen_bank_mask;
-  int                    gen_col_span;
-  int                    gen_force_period;
-  int                    gen_allbank_period;
-  int                    gen_fence_period;
+  bit                             stim_go;
+  bit                             grant_go;
+  bit                             stream_on;
+  int                             stream_bank_lo;
+  int                             stream_bank_hi;
+  int                             refuse_pct;
+  bit                             gen_on;
+  int                             gen_left;
+  int                             gen_rate;
+  int                             gen_write_pct;
+  int                             gen_rows;
+  int                             gen_bank_mask;
+  int                             gen_col_span;
+  int                             gen_force_period;
+  int                             gen_allbank_period;
+  int                             gen_fence_period;
 
   // refresh stand-in
-  refresh_state_e        rf_state;
-  int                    rf_bank;
-  bit                    rf_all;
-  int                    rf_start;
-  int                    rf_bound;
-  bit                    rf_request;
-  int                    rf_request_bank;
-  bit                    rf_request_all;
-  int                    rf_count;
-  int                    force_since [MAX_BANKS];
+  refresh_state_e                 rf_state;
+  int                             rf_bank;
+  bit                             rf_all;
+  int                             rf_start;
+  int                             rf_bound;
+  bit                             rf_request;
+  int                             rf_request_bank;
+  bit                             rf_request_all;
+  int                             rf_count;
+  int                             force_since        [      MAX_BANKS];
 
   // fence stand-in
-  int                    fence_target;
-  int                    fence_start;
-  bit                    fence_request;
-  int                    fence_count;
-  int                    fence_max;
+  int                             fence_target;
+  int                             fence_start;
+  bit                             fence_request;
+  int                             fence_count;
+  int                             fence_max;
 
   // drain and output tracking
-  int                    empty_run;
-  int                    fence_run;
-  int                    wait_run;
-  int                    high_run;
-  bit                    drain_q;
-  bit                    drain_by_high;
-  int                    drain_ends [$];
-  int                    drain_end_counts [$];
-  int                    drain_starts;
-  bit                    tb_rd_pend_q [MAX_BANKS];
-  bit                    tb_wr_pend_q [MAX_BANKS];
-  bit                    tb_busy_q    [MAX_BANKS];
-  int                    rd_pend_run  [MAX_BANKS];
-  int                    wr_pend_run  [MAX_BANKS];
-  int                    busy_run     [MAX_BANKS];
+  int                             empty_run;
+  int                             fence_run;
+  int                             wait_run;
+  int                             high_run;
+  bit                             drain_q;
+  bit                             drain_by_high;
+  int                             drain_ends         [              $];
+  int                             drain_end_counts   [              $];
+  int                             drain_starts;
+  bit                             tb_rd_pend_q       [      MAX_BANKS];
+  bit                             tb_wr_pend_q       [      MAX_BANKS];
+  bit                             tb_busy_q          [      MAX_BANKS];
+  int                             rd_pend_run        [      MAX_BANKS];
+  int                             wr_pend_run        [      MAX_BANKS];
+  int                             busy_run           [      MAX_BANKS];
 
   // statistics
-  int                    col_cycles;
-  int                    first_accept;
-  int                    last_done;
-  int                    max_wait;
-  int                    ap_count;
-  int                    changed_reads;
-  bit                    col_at [int];
-  int                    first_rd_bank [MAX_BANKS];
-  int                    done_cycle [int];
+  int                             col_cycles;
+  int                             first_accept;
+  int                             last_done;
+  int                             max_wait;
+  int                             ap_count;
+  int                             changed_reads;
+  bit                             col_at             [int];
+  int                             first_rd_bank      [      MAX_BANKS];
+  int                             done_cycle         [int];
 
   // row-hit priority tracking
-  int                    group_cmd_at [NUM_BANK_GROUPS];
-  int                    drain_run;
-  int                    pre_hit_checks;
-  int                    hit_choice_checks;
+  int                             group_cmd_at       [NUM_BANK_GROUPS];
+  int                             drain_run;
+  int                             pre_hit_checks;
+  int                             hit_choice_checks;
 
   // ==========================================================================
   // Helpers
@@ -337,13 +337,12 @@ module tb_sched #(
     return value;
   endfunction
 
-  function automatic logic [LINE_W-1:0] merge(logic [LINE_W-1:0] old_value,
-                                              logic [LINE_W-1:0] new_value,
-                                              logic [LINE_BYTES-1:0] mask);
+  function automatic logic [LINE_W-1:0] merge(
+      logic [LINE_W-1:0] old_value, logic [LINE_W-1:0] new_value, logic [LINE_BYTES-1:0] mask);
     logic [LINE_W-1:0] value;
     value = old_value;
     for (int byte_index = 0; byte_index < LINE_BYTES; byte_index++) begin
-      if (mask[byte_index]) value[byte_index*8 +: 8] = new_value[byte_index*8 +: 8];
+      if (mask[byte_index]) value[byte_index*8+:8] = new_value[byte_index*8+:8];
     end
     return value;
   endfunction
@@ -359,7 +358,7 @@ module tb_sched #(
 
   function automatic logic [LINE_W-1:0] random_line();
     logic [LINE_W-1:0] value;
-    for (int word = 0; word < LINE_W / 32; word++) value[word*32 +: 32] = $urandom;
+    for (int word = 0; word < LINE_W / 32; word++) value[word*32+:32] = $urandom;
     return value;
   endfunction
 
@@ -405,18 +404,17 @@ module tb_sched #(
     if (t - s.refab < T_RFCAB_CK) return 1'b0;
     case (c.cmd)
       CMD_ACT:
-        return !s.open[b] && t - s.act[b] >= T_RC_CK && t - s.pre[b] >= T_RP_CK
+      return !s.open[b] && t - s.act[b] >= T_RC_CK && t - s.pre[b] >= T_RP_CK
             && t - s.refpb[b] >= T_RFCPB_CK && t - s.actref >= T_RRD_CK
             && t - s.faw[3] >= T_FAW_CK && t - s.preab >= T_RPAB_CK;
       CMD_RD:
-        return s.open[b] && t - s.act[b] >= T_RCD_CK && t - s.rd_bg[g] >= t_ccdl
+      return s.open[b] && t - s.act[b] >= T_RCD_CK && t - s.rd_bg[g] >= t_ccdl
             && t - s.rd_any >= t_ccds && t - s.wr_bg[g] >= T_WTRL_CK
             && t - s.wr_any >= T_WTRS_CK;
       CMD_WR:
-        return s.open[b] && t - s.act[b] >= T_RCD_CK && t - s.wr_bg[g] >= t_ccdl
+      return s.open[b] && t - s.act[b] >= T_RCD_CK && t - s.wr_bg[g] >= t_ccdl
             && t - s.wr_any >= t_ccds && t - s.rd_any >= T_RTW_CK;
-      CMD_PRE:
-        return pre_ok(s, b, t);
+      CMD_PRE: return pre_ok(s, b, t);
       CMD_PREAB: begin
         for (int k = 0; k < NUM_BANKS; k++) begin
           if (s.open[k] && !pre_ok(s, k, t)) return 1'b0;
@@ -424,7 +422,7 @@ module tb_sched #(
         return 1'b1;
       end
       CMD_REFPB:
-        return !s.open[b] && t - s.pre[b] >= T_RP_CK && t - s.preab >= T_RPAB_CK
+      return !s.open[b] && t - s.pre[b] >= T_RP_CK && t - s.preab >= T_RPAB_CK
             && t - s.refpb[b] >= T_RFCPB_CK && t - s.actref >= T_RRD_CK
             && t - s.faw[3] >= T_FAW_CK
             && (s.refpb_bank == b || t - s.refpb_any >= T_PBR_CK);
@@ -435,8 +433,7 @@ module tb_sched #(
         end
         return 1'b1;
       end
-      default:
-        return 1'b0;
+      default: return 1'b0;
     endcase
   endfunction
 
@@ -496,13 +493,12 @@ module tb_sched #(
         s.faw[0]     = t;
       end
       CMD_REFAB: s.refab = t;
-      default: ;
+      default:   ;
     endcase
     return s;
   endfunction
 
-  function automatic bit pair_legal(timing_state_t s, int cycle,
-                                    phy_cmd_t first, bit first_valid,
+  function automatic bit pair_legal(timing_state_t s, int cycle, phy_cmd_t first, bit first_valid,
                                     phy_cmd_t second, bit second_valid);
     if (first_valid) begin
       if (!cmd_legal(s, first, 2 * cycle)) return 1'b0;
@@ -526,7 +522,7 @@ module tb_sched #(
     bit       cand_valid;
     int       source;
     bit       placed;
-    bit       slot_used [2];
+    bit       slot_used  [2];
     bit       fits;
 
     slot_used[0] = 1'b0;
@@ -541,7 +537,7 @@ module tb_sched #(
 
     for (int i = 0; i < 3; i++) begin
       if (ref_valid && ref_cmd.cmd != CMD_NOP) source = (i == 0) ? SRC_REF : i - 1;
-      else                                      source = i;
+      else source = i;
       cand_valid = 1'b0;
       cand_cmd   = '0;
       case (source)
@@ -563,7 +559,7 @@ module tb_sched #(
         for (int s = 0; s < 2; s++) begin
           if (!placed && !slot_used[s]) begin
             if (s == 0) fits = pair_legal(ts, cyc, cand_cmd, 1'b1, slot_cmd[1], slot_used[1]);
-            else        fits = pair_legal(ts, cyc, slot_cmd[0], slot_used[0], cand_cmd, 1'b1);
+            else fits = pair_legal(ts, cyc, slot_cmd[0], slot_used[0], cand_cmd, 1'b1);
             if (fits) begin
               slot_used[s] = 1'b1;
               slot_cmd[s]  = cand_cmd;
@@ -609,8 +605,8 @@ module tb_sched #(
 
   function automatic bit in_progress(int bank);
     foreach (pending[i]) begin
-      if (!reqs[pending[i]].write && reqs[pending[i]].bank == bank
-          && reqs[pending[i]].issued > 0) return 1'b1;
+      if (!reqs[pending[i]].write && reqs[pending[i]].bank == bank && reqs[pending[i]].issued > 0)
+        return 1'b1;
     end
     return 1'b0;
   endfunction
@@ -634,7 +630,8 @@ module tb_sched #(
       if (!reqs[pending[i]].write) begin
         for (int j = 0; j < i; j++) begin
           if (reqs[pending[j]].write && reqs[pending[j]].bank == reqs[pending[i]].bank
-              && reqs[pending[j]].row == reqs[pending[i]].row) return 1'b1;
+              && reqs[pending[j]].row == reqs[pending[i]].row)
+            return 1'b1;
         end
       end
     end
@@ -646,7 +643,8 @@ module tb_sched #(
   function automatic bit queued_hit(int id, int bank, int row_index, int min_age);
     foreach (pending[i]) begin
       if (pending[i] != id && reqs[pending[i]].bank == bank && reqs[pending[i]].row == row_index
-          && cyc - reqs[pending[i]].accepted >= min_age) return 1'b1;
+          && cyc - reqs[pending[i]].accepted >= min_age)
+        return 1'b1;
     end
     return 1'b0;
   endfunction
@@ -655,7 +653,8 @@ module tb_sched #(
     if (bank_force[bank] || force_since[bank] != NEVER) return 1'b1;
     foreach (pending[i]) begin
       if (!reqs[pending[i]].write && reqs[pending[i]].bank == bank && reqs[pending[i]].row != row_index
-          && cyc - reqs[pending[i]].accepted > int'(cfg.age_cap) - AGE_SLACK) return 1'b1;
+          && cyc - reqs[pending[i]].accepted > int'(cfg.age_cap) - AGE_SLACK)
+        return 1'b1;
     end
     return 1'b0;
   endfunction
@@ -672,22 +671,23 @@ module tb_sched #(
         for (int j = 0; j < i; j++) begin
           if (!reqs[pending[j]].write && reqs[pending[j]].bank == reqs[pending[i]].bank
               && reqs[pending[j]].row == reqs[pending[i]].row) begin
-            $display("    behind read %0d accepted %0d issued %0d of %0d", pending[j], reqs[pending[j]].accepted,
-                     reqs[pending[j]].issued, reqs[pending[j]].count);
+            $display("    behind read %0d accepted %0d issued %0d of %0d", pending[j],
+                     reqs[pending[j]].accepted, reqs[pending[j]].issued, reqs[pending[j]].count);
           end
         end
       end
     end
     $display("  open rows:");
-    for (int b = 0; b < NUM_BANKS; b++) if (ts.open[b]) $display("    bank %0d row %0d", b, ts.row[b]);
+    for (int b = 0; b < NUM_BANKS; b++)
+      if (ts.open[b]) $display("    bank %0d row %0d", b, ts.row[b]);
   endtask
 
   task automatic complete(int id);
-    int index [$];
+    int index[$];
     index = pending.find_first_index(x) with (x == id);
     if (index.size() != 0) pending.delete(index[0]);
     if (reqs[id].write) wr_done++;
-    else                rd_done++;
+    else rd_done++;
     last_done      = cyc;
     done_cycle[id] = cyc;
     if (cyc - reqs[id].accepted > max_wait) max_wait = cyc - reqs[id].accepted;
@@ -698,16 +698,28 @@ module tb_sched #(
   task automatic check_new_piece(int id, int bank, int row_index);
     string message;
     if (force_since[bank] != NEVER && cyc > force_since[bank] + 1) begin
-      fail($sformatf("new %s to forced bank %0d (forced since cycle %0d)",
-                     reqs[id].write ? "WR" : "read piece", bank, force_since[bank]));
+      fail($sformatf(
+           "new %s to forced bank %0d (forced since cycle %0d)",
+           reqs[id].write ? "WR" : "read piece",
+           bank,
+           force_since[bank]
+           ));
     end
     foreach (pending[i]) begin
       if (!reqs[pending[i]].write && reqs[pending[i]].bank == bank && reqs[pending[i]].row != row_index
           && reqs[pending[i]].order < reqs[id].order
           && cyc - reqs[pending[i]].accepted > int'(cfg.age_cap) + AGE_SLACK) begin
-        message = $sformatf("bank %0d starts row %0d request %0d (%0d cycles old) while read %0d for row %0d is %0d cycles old (age cap %0d)",
-                            bank, row_index, id, cyc - reqs[id].accepted, pending[i], reqs[pending[i]].row,
-                            cyc - reqs[pending[i]].accepted, cfg.age_cap);
+        message = $sformatf(
+            "bank %0d starts row %0d request %0d (%0d cycles old) while read %0d for row %0d is %0d cycles old (age cap %0d)",
+            bank,
+            row_index,
+            id,
+            cyc - reqs[id].accepted,
+            pending[i],
+            reqs[pending[i]].row,
+            cyc - reqs[pending[i]].accepted,
+            cfg.age_cap
+        );
         if (cyc - reqs[id].accepted > int'(cfg.age_cap)) begin
           // both past the cap: counted, reported once at the end
           if (aged_order_count == 0) aged_order_first = message;
@@ -739,11 +751,15 @@ module tb_sched #(
     end
     r = reqs[id];
     k = (int'(c.tag) - r.tag + TAG_SPACE) % TAG_SPACE;
-    if (r.accepted < 0) fail($sformatf("RD tag %0d of piece %0d issued before acceptance", c.tag, id));
-    if (k != r.issued) fail($sformatf("piece %0d burst %0d issued after %0d bursts", id, k, r.issued));
+    if (r.accepted < 0)
+      fail($sformatf("RD tag %0d of piece %0d issued before acceptance", c.tag, id));
+    if (k != r.issued)
+      fail($sformatf("piece %0d burst %0d issued after %0d bursts", id, k, r.issued));
     if (r.bank != b) fail($sformatf("piece %0d of bank %0d read from bank %0d", id, r.bank, b));
-    if (s.row[b] != r.row) fail($sformatf("piece %0d of row %0d read while row %0d is open", id, r.row, s.row[b]));
-    if (int'(c.col) != r.col + k) fail($sformatf("piece %0d burst %0d at col %0d, expected %0d", id, k, c.col, r.col + k));
+    if (s.row[b] != r.row)
+      fail($sformatf("piece %0d of row %0d read while row %0d is open", id, r.row, s.row[b]));
+    if (int'(c.col) != r.col + k)
+      fail($sformatf("piece %0d burst %0d at col %0d, expected %0d", id, k, c.col, r.col + k));
 
     foreach (pending[i]) begin
       if (reqs[pending[i]].write && reqs[pending[i]].bank == b && reqs[pending[i]].row == r.row
@@ -755,8 +771,14 @@ module tb_sched #(
 
     key = addr_key(b, s.row[b], int'(c.col));
     if (k < r.count && dev_read(key) !== r.expect_data[k]) begin
-      fail($sformatf("piece %0d burst %0d (bank %0d row %0d col %0d) reads data that differs from acceptance order",
-                     id, k, b, s.row[b], c.col));
+      fail($sformatf(
+           "piece %0d burst %0d (bank %0d row %0d col %0d) reads data that differs from acceptance order",
+           id,
+           k,
+           b,
+           s.row[b],
+           c.col
+           ));
     end
     if (k < r.count && r.expect_changed[k]) changed_reads++;
 
@@ -764,13 +786,18 @@ module tb_sched #(
 
     last = (k == r.count - 1);
     if (c.ap) ap_count++;
-    if (c.ap && !last) fail($sformatf("piece %0d burst %0d of %0d carries auto-precharge", id, k, r.count));
+    if (c.ap && !last)
+      fail($sformatf("piece %0d burst %0d of %0d carries auto-precharge", id, k, r.count));
     if (last && c.ap && queued_hit(id, b, r.row, 3) && !bank_exempt(b, r.row)) begin
       fail($sformatf("piece %0d closes row %0d of bank %0d with a queued hit", id, r.row, b));
     end
     if (last && !c.ap && !queued_hit(id, b, r.row, 0)) begin
-      fail($sformatf("piece %0d ends without auto-precharge and no queued hit on row %0d of bank %0d",
-                     id, r.row, b));
+      fail($sformatf(
+           "piece %0d ends without auto-precharge and no queued hit on row %0d of bank %0d",
+           id,
+           r.row,
+           b
+           ));
     end
 
     tag_owner[int'(c.tag)] = -1;
@@ -802,16 +829,23 @@ module tb_sched #(
     foreach (pending[i]) begin
       if (!reqs[pending[i]].write && reqs[pending[i]].bank == b && reqs[pending[i]].row == s.row[b]
           && reqs[pending[i]].order < reqs[id].order) begin
-        fail($sformatf("write %0d to row %0d of bank %0d issued before older read piece %0d (%0d of %0d bursts issued)",
-                       id, s.row[b], b, pending[i], reqs[pending[i]].issued, reqs[pending[i]].count));
+        fail($sformatf(
+             "write %0d to row %0d of bank %0d issued before older read piece %0d (%0d of %0d bursts issued)",
+             id,
+             s.row[b],
+             b,
+             pending[i],
+             reqs[pending[i]].issued,
+             reqs[pending[i]].count
+             ));
         break;
       end
     end
 
     check_new_piece(id, b, s.row[b]);
-    key        = addr_key(b, s.row[b], int'(c.col));
-    wr_due_id  = id;
-    wr_due_key = key;
+    key             = addr_key(b, s.row[b], int'(c.col));
+    wr_due_id       = id;
+    wr_due_key      = key;
     reqs[id].issued = 1;
     complete(id);
   endtask
@@ -824,7 +858,8 @@ module tb_sched #(
     foreach (pending[i]) begin
       if (reqs[pending[i]].bank == b && reqs[pending[i]].row == int'(c.row)) wanted = 1'b1;
     end
-    if (!wanted) fail($sformatf("ACT bank %0d row %0d with no queued request to the row", b, c.row));
+    if (!wanted)
+      fail($sformatf("ACT bank %0d row %0d with no queued request to the row", b, c.row));
   endtask
 
   // ==========================================================================
@@ -832,7 +867,7 @@ module tb_sched #(
   // ==========================================================================
   function automatic bit tags_free(int count);
     for (int k = 0; k < count; k++) begin
-      if (tag_owner[(tag_next + k) % TAG_SPACE] != -1) return 1'b0;
+      if (tag_owner[(tag_next+k)%TAG_SPACE] != -1) return 1'b0;
     end
     return 1'b1;
   endfunction
@@ -840,59 +875,63 @@ module tb_sched #(
   task automatic start_read(stim_t item);
     request_t r;
     int       id;
-    id       = next_id++;
-    r.write  = 1'b0;
-    r.bank   = item.bank;
-    r.row    = item.row;
-    r.col    = item.col;
-    r.count  = item.count;
-    r.tag    = tag_next;
-    r.order  = -1;
+    id         = next_id++;
+    r.write    = 1'b0;
+    r.bank     = item.bank;
+    r.row      = item.row;
+    r.col      = item.col;
+    r.count    = item.count;
+    r.tag      = tag_next;
+    r.order    = -1;
     r.accepted = -1;
-    r.issued = 0;
-    r.older  = 0;
-    r.data   = '0;
-    r.mask   = '0;
-    for (int k = 0; k < item.count; k++) tag_owner[(tag_next + k) % TAG_SPACE] = id;
-    tag_next = (tag_next + item.count) % TAG_SPACE;
-    reqs[id] = r;
+    r.issued   = 0;
+    r.older    = 0;
+    r.data     = '0;
+    r.mask     = '0;
+    for (int k = 0; k < item.count; k++) tag_owner[(tag_next+k)%TAG_SPACE] = id;
+    tag_next  = (tag_next + item.count) % TAG_SPACE;
+    reqs[id]  = r;
     drv_rd_id = id;
     rd_credits--;
     rd_valid <= 1'b1;
-    rd       <= '{bg:    BG_W'(item.bank / BANKS_PER_GROUP),
-                  ba:    BA_W'(item.bank % BANKS_PER_GROUP),
-                  row:   ROW_W'(item.row),
-                  col:   COL_W'(item.col),
-                  count: NBURST_W'(item.count),
-                  tag:   ROB_LINE_W'(r.tag)};
+    rd <= '{
+        bg: BG_W'(item.bank / BANKS_PER_GROUP),
+        ba: BA_W'(item.bank % BANKS_PER_GROUP),
+        row: ROW_W'(item.row),
+        col: COL_W'(item.col),
+        count: NBURST_W'(item.count),
+        tag: ROB_LINE_W'(r.tag)
+    };
   endtask
 
   task automatic start_write(stim_t item);
     request_t r;
     int       id;
-    id       = next_id++;
-    r.write  = 1'b1;
-    r.bank   = item.bank;
-    r.row    = item.row;
-    r.col    = item.col;
-    r.count  = 1;
-    r.tag    = -1;
-    r.order  = -1;
+    id         = next_id++;
+    r.write    = 1'b1;
+    r.bank     = item.bank;
+    r.row      = item.row;
+    r.col      = item.col;
+    r.count    = 1;
+    r.tag      = -1;
+    r.order    = -1;
     r.accepted = -1;
-    r.issued = 0;
-    r.older  = 0;
-    r.data   = item.data;
-    r.mask   = item.mask;
-    reqs[id] = r;
-    drv_wr_id = id;
+    r.issued   = 0;
+    r.older    = 0;
+    r.data     = item.data;
+    r.mask     = item.mask;
+    reqs[id]   = r;
+    drv_wr_id  = id;
     wr_credits--;
     wr_valid <= 1'b1;
-    wr       <= '{bg:   BG_W'(item.bank / BANKS_PER_GROUP),
-                  ba:   BA_W'(item.bank % BANKS_PER_GROUP),
-                  row:  ROW_W'(item.row),
-                  col:  COL_W'(item.col),
-                  data: item.data,
-                  mask: item.mask};
+    wr <= '{
+        bg: BG_W'(item.bank / BANKS_PER_GROUP),
+        ba: BA_W'(item.bank % BANKS_PER_GROUP),
+        row: ROW_W'(item.row),
+        col: COL_W'(item.col),
+        data: item.data,
+        mask: item.mask
+    };
   endtask
 
   function automatic stim_t random_item(bit write);
@@ -900,7 +939,7 @@ module tb_sched #(
     int    banks [$];
     for (int b = 0; b < NUM_BANKS; b++) if (gen_bank_mask[b]) banks.push_back(b);
     item.write = write;
-    item.bank  = banks[$urandom_range(0, banks.size() - 1)];
+    item.bank  = banks[$urandom_range(0, banks.size()-1)];
     item.row   = $urandom_range(0, gen_rows - 1);
     if (write) begin
       item.count = 1;
@@ -908,11 +947,12 @@ module tb_sched #(
       item.data  = random_line();
       item.mask  = ($urandom_range(0, 3) == 0) ? LINE_BYTES'({$urandom}) : '1;
     end else begin
-      item.count = ($urandom_range(0, 9) == 0) ? $urandom_range(5, MAX_REC_BURSTS) : $urandom_range(1, 4);
+      item.count = ($urandom_range(0, 9) == 0) ? $urandom_range(5, MAX_REC_BURSTS) :
+          $urandom_range(1, 4);
       if (item.count > gen_col_span) item.count = gen_col_span;
-      item.col   = $urandom_range(0, gen_col_span - item.count);
-      item.data  = '0;
-      item.mask  = '0;
+      item.col  = $urandom_range(0, gen_col_span - item.count);
+      item.data = '0;
+      item.mask = '0;
     end
     return item;
   endfunction
@@ -922,8 +962,8 @@ module tb_sched #(
     bit    took_rd;
     bit    took_wr;
 
-    took_rd  = 1'b0;
-    took_wr  = 1'b0;
+    took_rd = 1'b0;
+    took_wr = 1'b0;
     rd_valid <= 1'b0;
     wr_valid <= 1'b0;
     drv_rd_id = -1;
@@ -963,12 +1003,12 @@ module tb_sched #(
     request_t r;
     longint   key;
     if (wr_valid && drv_wr_id >= 0) begin
-      r          = reqs[drv_wr_id];
-      r.accepted = cyc;
-      r.order    = order_next++;
-      r.older    = pending.size();
-      key        = addr_key(r.bank, r.row, r.col);
-      ref_mem[key] = merge(ref_read(key), r.data, r.mask);
+      r               = reqs[drv_wr_id];
+      r.accepted      = cyc;
+      r.order         = order_next++;
+      r.older         = pending.size();
+      key             = addr_key(r.bank, r.row, r.col);
+      ref_mem[key]    = merge(ref_read(key), r.data, r.mask);
       reqs[drv_wr_id] = r;
       pending.push_back(drv_wr_id);
       wr_accepted++;
@@ -1003,10 +1043,11 @@ module tb_sched #(
     int held;
     t0   = 2 * start;
     held = 0;
-    if (ts.refab + T_RFCAB_CK - t0 > held)      held = ts.refab + T_RFCAB_CK - t0;
-    if (ts.preab + T_RPAB_CK - t0 > held)       held = ts.preab + T_RPAB_CK - t0;
+    if (ts.refab + T_RFCAB_CK - t0 > held) held = ts.refab + T_RFCAB_CK - t0;
+    if (ts.preab + T_RPAB_CK - t0 > held) held = ts.preab + T_RPAB_CK - t0;
     if (ts.refpb[bank] + T_RFCPB_CK - t0 > held) held = ts.refpb[bank] + T_RFCPB_CK - t0;
-    if (ts.refpb_bank != bank && ts.refpb_any + T_PBR_CK - t0 > held) held = ts.refpb_any + T_PBR_CK - t0;
+    if (ts.refpb_bank != bank && ts.refpb_any + T_PBR_CK - t0 > held)
+      held = ts.refpb_any + T_PBR_CK - t0;
     if (BANK_NEED_CK > held) held = BANK_NEED_CK;
     return (held + 1) / 2 + BANK_REF_MARGIN;
   endfunction
@@ -1040,10 +1081,10 @@ module tb_sched #(
         end else if (rf_all) begin
           close_done = 1'b1;
           for (int b = 0; b < NUM_BANKS; b++) if (ts.open[b]) close_done = 1'b0;
-          if (close_done)             rf_state = RF_REFRESH;
+          if (close_done) rf_state = RF_REFRESH;
           else if (!any_in_progress()) next_cmd = make_cmd(CMD_PREAB, 0);
         end else begin
-          if (!ts.open[rf_bank])          rf_state = RF_REFRESH;
+          if (!ts.open[rf_bank]) rf_state = RF_REFRESH;
           else if (!in_progress(rf_bank)) next_cmd = make_cmd(CMD_PRE, rf_bank);
         end
       end
@@ -1068,13 +1109,21 @@ module tb_sched #(
     end
     if (rf_state != RF_IDLE) begin
       // a refused offer to the forced bank delays it by one cycle
-      if (!rf_all && ((refuse_col && col_valid && !col_grant && bank_of(col.bg, col.ba) == rf_bank)
-                      || (refuse_row && row_valid && !row_grant && bank_of(row.bg, row.ba) == rf_bank))) begin
+      if (!rf_all && ((refuse_col && col_valid && !col_grant && bank_of(
+              col.bg, col.ba
+          ) == rf_bank) || (refuse_row && row_valid && !row_grant && bank_of(
+              row.bg, row.ba
+          ) == rf_bank))) begin
         rf_bound++;
       end
       if (cyc - rf_start == rf_bound) begin
-        fail($sformatf("refresh of %s not issued %0d cycles after its force",
-                       rf_all ? "all banks" : $sformatf("bank %0d", rf_bank), rf_bound));
+        fail($sformatf(
+             "refresh of %s not issued %0d cycles after its force",
+             rf_all ? "all banks" : $sformatf(
+                 "bank %0d", rf_bank
+             ),
+             rf_bound
+             ));
         if (trace) dump_queue();
       end
     end
@@ -1086,12 +1135,12 @@ module tb_sched #(
   // Per-cycle checks
   // ==========================================================================
   task automatic check_drain();
-    int  rq_n;
-    int  wq_n;
-    bit  held;
-    bit  holding;
-    rq_n = pending_count(1'b0);
-    wq_n = pending_count(1'b1);
+    int rq_n;
+    int wq_n;
+    bit held;
+    bit holding;
+    rq_n      = pending_count(1'b0);
+    wq_n      = pending_count(1'b1);
 
     empty_run = (wq_n > 0 && rq_n == 0) ? empty_run + 1 : 0;
     fence_run = (wq_n > 0 && fence_wait) ? fence_run + 1 : 0;
@@ -1101,8 +1150,12 @@ module tb_sched #(
     holding   = empty_run > 2 || fence_run > 2 || wait_run > 2;
 
     if (held && !drain) begin
-      fail($sformatf("no drain while its condition holds (reads %0d, writes %0d, fence %0b)",
-                     rq_n, wq_n, fence_wait));
+      fail($sformatf(
+           "no drain while its condition holds (reads %0d, writes %0d, fence %0b)",
+           rq_n,
+           wq_n,
+           fence_wait
+           ));
     end
     if (high_run > STABLE_CYCLES && !drain) begin
       fail($sformatf("no drain with %0d writes queued (high watermark %0d)", wq_n, cfg.wq_high));
@@ -1115,10 +1168,14 @@ module tb_sched #(
     if (!drain && drain_q) begin
       drain_ends.push_back(cyc);
       drain_end_counts.push_back(wq_n);
-      if (holding) fail($sformatf("drain ended while its condition held (reads %0d, writes %0d)", rq_n, wq_n));
+      if (holding)
+        fail($sformatf("drain ended while its condition held (reads %0d, writes %0d)", rq_n, wq_n));
       if (drain_by_high && wq_n > int'(cfg.wq_low) + 1 && !holding) begin
-        fail($sformatf("high-watermark drain ended with %0d writes queued (low watermark %0d)",
-                       wq_n, cfg.wq_low));
+        fail($sformatf(
+             "high-watermark drain ended with %0d writes queued (low watermark %0d)",
+             wq_n,
+             cfg.wq_low
+             ));
       end
     end
     drain_q = drain;
@@ -1135,7 +1192,7 @@ module tb_sched #(
       foreach (pending[i]) begin
         if (reqs[pending[i]].bank == b) begin
           if (reqs[pending[i]].write) view_wr = 1'b1;
-          else                        view_rd = 1'b1;
+          else view_rd = 1'b1;
           if (!reqs[pending[i]].write && reqs[pending[i]].issued > 0) view_busy = 1'b1;
         end
       end
@@ -1146,17 +1203,26 @@ module tb_sched #(
       tb_wr_pend_q[b] = view_wr;
       tb_busy_q[b]    = view_busy;
       if (rd_pend_run[b] > STABLE_CYCLES && rd_pending[b] !== view_rd) begin
-        fail($sformatf("o_rd_pending[%0d] is %0b, queue holds %0s reads for the bank", b, rd_pending[b],
-                       view_rd ? "" : "no"));
+        fail($sformatf(
+             "o_rd_pending[%0d] is %0b, queue holds %0s reads for the bank",
+             b,
+             rd_pending[b],
+             view_rd ? "" : "no"
+             ));
         rd_pend_run[b] = 0;
       end
       if (wr_pend_run[b] > STABLE_CYCLES && wr_pending[b] !== view_wr) begin
-        fail($sformatf("o_wr_pending[%0d] is %0b, queue holds %0s writes for the bank", b, wr_pending[b],
-                       view_wr ? "" : "no"));
+        fail($sformatf(
+             "o_wr_pending[%0d] is %0b, queue holds %0s writes for the bank",
+             b,
+             wr_pending[b],
+             view_wr ? "" : "no"
+             ));
         wr_pend_run[b] = 0;
       end
       if (busy_run[b] > STABLE_CYCLES && bank_busy[b] !== view_busy) begin
-        fail($sformatf("o_bank_busy[%0d] is %0b, piece in progress %0b", b, bank_busy[b], view_busy));
+        fail($sformatf("o_bank_busy[%0d] is %0b, piece in progress %0b", b, bank_busy[b], view_busy
+             ));
         busy_run[b] = 0;
       end
     end
@@ -1172,9 +1238,16 @@ module tb_sched #(
   task automatic check_progress();
     foreach (pending[i]) begin
       if (cyc - reqs[pending[i]].accepted == wait_bound(reqs[pending[i]])) begin
-        fail($sformatf("%s %0d (bank %0d row %0d) not issued %0d cycles after acceptance",
-                       reqs[pending[i]].write ? "write" : "read piece", pending[i],
-                       reqs[pending[i]].bank, reqs[pending[i]].row, wait_bound(reqs[pending[i]])));
+        fail($sformatf(
+             "%s %0d (bank %0d row %0d) not issued %0d cycles after acceptance",
+             reqs[pending[i]].write ? "write" : "read piece",
+             pending[i],
+             reqs[pending[i]].bank,
+             reqs[pending[i]].row,
+             wait_bound(
+                 reqs[pending[i]]
+             )
+             ));
       end
     end
   endtask
@@ -1184,7 +1257,8 @@ module tb_sched #(
   function automatic bit aged_other_row(int bank);
     foreach (pending[i]) begin
       if (reqs[pending[i]].bank == bank && !(ts.open[bank] && reqs[pending[i]].row == ts.row[bank])
-          && cyc - reqs[pending[i]].accepted > int'(cfg.age_cap) - AGE_SLACK) return 1'b1;
+          && cyc - reqs[pending[i]].accepted > int'(cfg.age_cap) - AGE_SLACK)
+        return 1'b1;
     end
     return 1'b0;
   endfunction
@@ -1204,7 +1278,8 @@ module tb_sched #(
   function automatic bit held_by_order(int id);
     foreach (pending[i]) begin
       if (reqs[pending[i]].order < reqs[id].order && reqs[pending[i]].write != reqs[id].write
-          && reqs[pending[i]].bank == reqs[id].bank && reqs[pending[i]].row == reqs[id].row) return 1'b1;
+          && reqs[pending[i]].bank == reqs[id].bank && reqs[pending[i]].row == reqs[id].row)
+        return 1'b1;
     end
     return 1'b0;
   endfunction
@@ -1232,24 +1307,32 @@ module tb_sched #(
   // ACT or PRE offered to g for a row miss while the column slot offers
   // nothing is an error.
   task automatic check_row_hits();
-    int  b;
-    int  g;
-    int  oldest;
-    bit  any_hit;
+    int b;
+    int g;
+    int oldest;
+    bit any_hit;
     if (!row_valid || !(row.cmd inside {CMD_ACT, CMD_PRE})) return;
     b = bank_of(row.bg, row.ba);
     g = group_of_bank(b);
 
     if (row.cmd == CMD_PRE && ts.open[b] && !bank_force[b] && force_since[b] == NEVER
-        && !aged_other_row(b)) begin
+        && !aged_other_row(
+            b
+        )) begin
       any_hit = 1'b0;
       foreach (pending[i]) begin
-        if (reqs[pending[i]].bank == b && reqs[pending[i]].row == ts.row[b]
-            && may_issue(pending[i])) begin
+        if (reqs[pending[i]].bank == b && reqs[pending[i]].row == ts.row[b] && may_issue(
+                pending[i]
+            )) begin
           any_hit = 1'b1;
           if (hit_ready(pending[i])) begin
-            fail($sformatf("PRE offered to bank %0d while %s %0d hits its open row %0d and is ready",
-                           b, reqs[pending[i]].write ? "write" : "read piece", pending[i], ts.row[b]));
+            fail($sformatf(
+                 "PRE offered to bank %0d while %s %0d hits its open row %0d and is ready",
+                 b,
+                 reqs[pending[i]].write ? "write" : "read piece",
+                 pending[i],
+                 ts.row[b]
+                 ));
             if (trace) dump_queue();
             break;
           end
@@ -1259,16 +1342,19 @@ module tb_sched #(
     end
 
     if (col_valid || any_aged() || rf_state != RF_IDLE || rf_request || bank_force != '0
-        || cyc - group_cmd_at[g] <= 2) return;
+        || cyc - group_cmd_at[g] <= 2)
+      return;
     if (row.cmd == CMD_PRE && ts.open[b] && !aged_other_row(b)) begin
       // a PRE to a bank whose open row has a hit is the rule above
-      foreach (pending[i]) if (reqs[pending[i]].bank == b && reqs[pending[i]].row == ts.row[b]) return;
+      foreach (pending[i])
+      if (reqs[pending[i]].bank == b && reqs[pending[i]].row == ts.row[b]) return;
     end
     oldest = -1;
     foreach (pending[i]) begin
-      if (group_of_bank(reqs[pending[i]].bank) == g && ts.open[reqs[pending[i]].bank]
-          && ts.row[reqs[pending[i]].bank] == reqs[pending[i]].row
-          && cyc - reqs[pending[i]].accepted >= 3) begin
+      if (group_of_bank(
+              reqs[pending[i]].bank
+          ) == g && ts.open[reqs[pending[i]].bank] && ts.row[reqs[pending[i]].bank] ==
+              reqs[pending[i]].row && cyc - reqs[pending[i]].accepted >= 3) begin
         oldest = pending[i];
         break;
       end
@@ -1276,9 +1362,16 @@ module tb_sched #(
     if (oldest < 0 || !may_issue(oldest)) return;
     hit_choice_checks++;
     if (hit_ready(oldest)) begin
-      fail($sformatf("%s offered to bank %0d of bank group %0d for a row miss while %s %0d (bank %0d row %0d) hits and is ready",
-                     row.cmd.name(), b, g, reqs[oldest].write ? "write" : "read piece", oldest,
-                     reqs[oldest].bank, reqs[oldest].row));
+      fail($sformatf(
+           "%s offered to bank %0d of bank group %0d for a row miss while %s %0d (bank %0d row %0d) hits and is ready",
+           row.cmd.name(),
+           b,
+           g,
+           reqs[oldest].write ? "write" : "read piece",
+           oldest,
+           reqs[oldest].bank,
+           reqs[oldest].row
+           ));
       if (trace) dump_queue();
     end
   endtask
@@ -1287,13 +1380,13 @@ module tb_sched #(
   // Main cycle
   // ==========================================================================
   always @(posedge clk) begin
-    timing_state_t s;
-    bit            ref_granted;
-    bit            col_issued;
-    logic [NUM_BANKS-1:0] next_act;
-    logic [NUM_BANKS-1:0] next_pre;
-    logic [NUM_BANKS-1:0] next_rd;
-    logic [NUM_BANKS-1:0] next_wr;
+    timing_state_t                 s;
+    bit                            ref_granted;
+    bit                            col_issued;
+    logic          [NUM_BANKS-1:0] next_act;
+    logic          [NUM_BANKS-1:0] next_pre;
+    logic          [NUM_BANKS-1:0] next_rd;
+    logic          [NUM_BANKS-1:0] next_wr;
 
     cyc <= cyc + 1;
     if (cyc > WATCHDOG) $fatal(1, "watchdog: %0d cycles", cyc);
@@ -1319,8 +1412,11 @@ module tb_sched #(
     end else begin
       // write data of the previous cycle's WR
       if (wr_due_id >= 0) begin
-        if (wr_mask !== reqs[wr_due_id].mask
-            || merge('0, wr_data, wr_mask) !== merge('0, reqs[wr_due_id].data, reqs[wr_due_id].mask)) begin
+        if (wr_mask !== reqs[wr_due_id].mask || merge(
+                '0, wr_data, wr_mask
+            ) !== merge(
+                '0, reqs[wr_due_id].data, reqs[wr_due_id].mask
+            )) begin
           fail($sformatf("write data of write %0d differs from the queued burst", wr_due_id));
         end
         dev_mem[wr_due_key] = merge(dev_read(wr_due_key), wr_data, wr_mask);
@@ -1337,12 +1433,13 @@ module tb_sched #(
       col_issued  = 1'b0;
       for (int slot = 0; slot < 2; slot++) begin
         if (issue_valid[slot]) begin
-          if (!(issue[slot].cmd inside {CMD_PREAB, CMD_REFAB})) group_cmd_at[int'(issue[slot].bg)] = cyc;
+          if (!(issue[slot].cmd inside {CMD_PREAB, CMD_REFAB}))
+            group_cmd_at[int'(issue[slot].bg)] = cyc;
           case (slot_src[slot])
             SRC_COL: begin
               col_issued = 1'b1;
               if (issue[slot].cmd == CMD_RD) observe_read(issue[slot], s);
-              else                           observe_write(issue[slot], s);
+              else observe_write(issue[slot], s);
             end
             SRC_ROW: if (issue[slot].cmd == CMD_ACT) observe_act(issue[slot]);
             default: ref_granted = 1'b1;
@@ -1353,18 +1450,41 @@ module tb_sched #(
       if (trace) begin
         for (int slot = 0; slot < 2; slot++) begin
           if (issue_valid[slot]) begin
-            $display("%0d.%0d %s bank %0d row %0d col %0d ap %0b tag %0d src %0d", cyc, slot, issue[slot].cmd.name(),
-                     bank_of(issue[slot].bg, issue[slot].ba), issue[slot].row, issue[slot].col, issue[slot].ap,
-                     issue[slot].tag, slot_src[slot]);
+            $display("%0d.%0d %s bank %0d row %0d col %0d ap %0b tag %0d src %0d", cyc, slot,
+                     issue[slot].cmd.name(), bank_of(issue[slot].bg, issue[slot].ba),
+                     issue[slot].row, issue[slot].col, issue[slot].ap, issue[slot].tag,
+                     slot_src[slot]);
           end
         end
-        if (col_valid && !col_grant) $display("%0d   refused col %s bank %0d", cyc, col.cmd.name(), bank_of(col.bg, col.ba));
-        if (row_valid && !row_grant) $display("%0d   refused row %s bank %0d", cyc, row.cmd.name(), bank_of(row.bg, row.ba));
-        if (rd_valid) $display("%0d   push read %0d bank %0d row %0d col %0d count %0d", cyc, drv_rd_id,
-                               bank_of(rd.bg, rd.ba), rd.row, rd.col, rd.count);
-        if (wr_valid) $display("%0d   push write %0d bank %0d row %0d col %0d", cyc, drv_wr_id,
-                               bank_of(wr.bg, wr.ba), wr.row, wr.col);
-        $display("%0d   drain %0b reads %0d writes %0d", cyc, drain, pending_count(1'b0), pending_count(1'b1));
+        if (col_valid && !col_grant)
+          $display("%0d   refused col %s bank %0d", cyc, col.cmd.name(), bank_of(col.bg, col.ba));
+        if (row_valid && !row_grant)
+          $display("%0d   refused row %s bank %0d", cyc, row.cmd.name(), bank_of(row.bg, row.ba));
+        if (rd_valid)
+          $display(
+              "%0d   push read %0d bank %0d row %0d col %0d count %0d",
+              cyc,
+              drv_rd_id,
+              bank_of(
+                  rd.bg, rd.ba
+              ),
+              rd.row,
+              rd.col,
+              rd.count
+          );
+        if (wr_valid)
+          $display(
+              "%0d   push write %0d bank %0d row %0d col %0d",
+              cyc,
+              drv_wr_id,
+              bank_of(
+                  wr.bg, wr.ba
+              ),
+              wr.row,
+              wr.col
+          );
+        $display("%0d   drain %0b reads %0d writes %0d", cyc, drain, pending_count(1'b0),
+                 pending_count(1'b1));
       end
       if (col_issued) begin
         col_cycles++;
@@ -1375,13 +1495,17 @@ module tb_sched #(
       if (rd_credit) begin
         rd_credit_total++;
         rd_credits++;
-        if (rd_credit_total > rd_done) fail($sformatf("read credit %0d returned with %0d pieces finished", rd_credit_total, rd_done));
+        if (rd_credit_total > rd_done)
+          fail($sformatf(
+               "read credit %0d returned with %0d pieces finished", rd_credit_total, rd_done));
         if (rd_credits > RQ_DEPTH) fail("read credits exceed the queue depth");
       end
       if (wr_credit) begin
         wr_credit_total++;
         wr_credits++;
-        if (wr_credit_total > wr_done) fail($sformatf("write credit %0d returned with %0d writes issued", wr_credit_total, wr_done));
+        if (wr_credit_total > wr_done)
+          fail($sformatf(
+               "write credit %0d returned with %0d writes issued", wr_credit_total, wr_done));
         if (wr_credits > WQ_DEPTH) fail("write credits exceed the queue depth");
       end
 
@@ -1399,7 +1523,7 @@ module tb_sched #(
         fence_request = 1'b0;
         fence_target  = wr_accepted + (wr_valid ? 1 : 0);
         fence_start   = cyc;
-        fence_wait   <= 1'b1;
+        fence_wait <= 1'b1;
       end
 
       // random traffic, refresh and fences
@@ -1408,14 +1532,16 @@ module tb_sched #(
           stim_q.push_back(random_item($urandom_range(0, 99) < gen_write_pct));
           gen_left--;
         end
-        if (gen_force_period > 0 && rf_state == RF_IDLE && !rf_request
-            && $urandom_range(0, gen_force_period - 1) == 0) begin
-          rf_request      = 1'b1;
-          rf_request_all  = gen_allbank_period > 0 && $urandom_range(0, gen_allbank_period - 1) == 0;
+        if (gen_force_period > 0 && rf_state == RF_IDLE && !rf_request && $urandom_range(
+                0, gen_force_period - 1
+            ) == 0) begin
+          rf_request = 1'b1;
+          rf_request_all = gen_allbank_period > 0 && $urandom_range(0, gen_allbank_period - 1) == 0;
           rf_request_bank = $urandom_range(0, NUM_BANKS - 1);
         end
-        if (gen_fence_period > 0 && !fence_wait && !fence_request
-            && $urandom_range(0, gen_fence_period - 1) == 0) begin
+        if (gen_fence_period > 0 && !fence_wait && !fence_request && $urandom_range(
+                0, gen_fence_period - 1
+            ) == 0) begin
           fence_request = 1'b1;
         end
       end
@@ -1480,7 +1606,8 @@ module tb_sched #(
            || (gen_on && gen_left > 0)) begin
       @(posedge clk);
       if (cyc - start > limit) begin
-        fail($sformatf("%s: %0d requests still queued after %0d cycles", what, pending.size(), limit));
+        fail($sformatf("%s: %0d requests still queued after %0d cycles", what, pending.size(), limit
+             ));
         break;
       end
     end
@@ -1489,7 +1616,9 @@ module tb_sched #(
   task automatic wait_request(int id, string what, int limit);
     int start;
     start = cyc;
-    while (!done_cycle.exists(id)) begin
+    while (!done_cycle.exists(
+        id
+    )) begin
       @(posedge clk);
       if (cyc - start > limit) begin
         fail($sformatf("%s: request %0d not issued after %0d cycles", what, id, limit));
@@ -1520,8 +1649,9 @@ module tb_sched #(
     t_start = first_rd_bank[bank_b] > first_rd_bank[bank_a] ? first_rd_bank[bank_b] : first_rd_bank[bank_a];
     gaps = 0;
     for (int c = t_start; c < t_start + 40; c++) if (!col_at.exists(c)) gaps++;
-    $display("R3: first RD bank %0d at cycle %0d, bank %0d at cycle %0d, %0d idle column slots in the 40 cycles after both rows opened",
-             bank_a, first_rd_bank[bank_a], bank_b, first_rd_bank[bank_b], gaps);
+    $display(
+        "R3: first RD bank %0d at cycle %0d, bank %0d at cycle %0d, %0d idle column slots in the 40 cycles after both rows opened",
+        bank_a, first_rd_bank[bank_a], bank_b, first_rd_bank[bank_b], gaps);
     if (gaps != 0) fail($sformatf("R3: %0d of 40 cycles without a column command", gaps));
   endtask
 
@@ -1534,7 +1664,8 @@ module tb_sched #(
     wait_cycles(100);
     for (int i = 0; i < 5; i++) push_write(NUM_BANKS / 2 + i % (NUM_BANKS / 2), 20 + i, i);
     wait_cycles(200);
-    if (pending_count(1'b1) != 5) $display("R4 fence: %0d of 5 writes still queued before the fence", pending_count(1'b1));
+    if (pending_count(1'b1) != 5)
+      $display("R4 fence: %0d of 5 writes still queued before the fence", pending_count(1'b1));
     fence_request = 1'b1;
     start = cyc;
     while (fence_request || fence_wait) begin
@@ -1564,11 +1695,13 @@ module tb_sched #(
     while (stim_q.size() != 0) @(posedge clk);
     wait_cycles(2);
     id = -1;
-    foreach (pending[i]) if (!reqs[pending[i]].write && reqs[pending[i]].bank == NUM_BANKS - 1) id = pending[i];
+    foreach (pending[i])
+      if (!reqs[pending[i]].write && reqs[pending[i]].bank == NUM_BANKS - 1) id = pending[i];
     if (id < 0) fail("R4 read wait: read piece not found");
     else wait_request(id, "R4 read wait", 300);
     if (id >= 0 && done_cycle.exists(id)) begin
-      $display("R4 read wait: read finished %0d cycles after acceptance", done_cycle[id] - reqs[id].accepted);
+      $display("R4 read wait: read finished %0d cycles after acceptance",
+               done_cycle[id] - reqs[id].accepted);
     end
     stream_on = 1'b0;
     wait_until_done("R4 read wait", 3000);
@@ -1597,16 +1730,21 @@ module tb_sched #(
     if (drain_end_counts.size() == 0) begin
       fail("R4 high: drain never ended");
     end else begin
-      $display("R4 high: %0d writes pushed, drain ended with %0d writes queued (watermarks %0d and %0d)",
-               n, drain_end_counts[0], cfg.wq_high, cfg.wq_low);
+      $display(
+          "R4 high: %0d writes pushed, drain ended with %0d writes queued (watermarks %0d and %0d)",
+          n, drain_end_counts[0], cfg.wq_high, cfg.wq_low);
       if (drain_end_counts[0] > int'(cfg.wq_low) || drain_end_counts[0] < int'(cfg.wq_low) - 2) begin
-        fail($sformatf("R4 high: drain ended with %0d writes queued, low watermark %0d",
-                       drain_end_counts[0], cfg.wq_low));
+        fail($sformatf(
+             "R4 high: drain ended with %0d writes queued, low watermark %0d",
+             drain_end_counts[0],
+             cfg.wq_low
+             ));
       end
     end
     wait_cycles(50);
     if (pending_count(1'b1) < int'(cfg.wq_low) - 2) begin
-      fail($sformatf("R4 high: only %0d writes left 50 cycles after the drain ended", pending_count(1'b1)));
+      fail($sformatf(
+           "R4 high: only %0d writes left 50 cycles after the drain ended", pending_count(1'b1)));
     end
     stream_on = 1'b0;
     wait_until_done("R4 high", 3000);
@@ -1687,8 +1825,11 @@ module tb_sched #(
       $display("aged: row-miss piece finished %0d cycles after acceptance (age cap %0d)",
                done_cycle[id] - reqs[id].accepted, cfg.age_cap);
       if (done_cycle[id] - reqs[id].accepted > int'(cfg.age_cap) + REQUEST_COST) begin
-        fail($sformatf("aged: row-miss piece took %0d cycles, bound %0d",
-                       done_cycle[id] - reqs[id].accepted, int'(cfg.age_cap) + REQUEST_COST));
+        fail($sformatf(
+             "aged: row-miss piece took %0d cycles, bound %0d",
+             done_cycle[id] - reqs[id].accepted,
+             int'(cfg.age_cap) + REQUEST_COST
+             ));
       end
     end
     wait_until_done("aged", 3000);
@@ -1699,7 +1840,7 @@ module tb_sched #(
     gen_left = count;
     gen_on   = 1'b1;
     wait_until_done("random", limit);
-    gen_on   = 1'b0;
+    gen_on = 1'b0;
   endtask
 
   // ==========================================================================
@@ -1719,12 +1860,13 @@ module tb_sched #(
     if ($value$plusargs("TCCD_S=%d", t_ccds)) $display("timing: tCCD_S %0d tCK", t_ccds);
     if ($value$plusargs("TCCD_L=%d", t_ccdl)) $display("timing: tCCD_L %0d tCK", t_ccdl);
     if (t_ccds < 1 || t_ccds > t_ccdl || t_ccdl > T_CCDL_CK) begin
-      $fatal(1, "tCCD_S %0d and tCCD_L %0d outside 1 <= tCCD_S <= tCCD_L <= %0d", t_ccds, t_ccdl, T_CCDL_CK);
+      $fatal(1, "tCCD_S %0d and tCCD_L %0d outside 1 <= tCCD_S <= tCCD_L <= %0d", t_ccds, t_ccdl,
+             T_CCDL_CK);
     end
 
     cfg.age_cap = 16'(age_cap);
     cfg.wq_high = 7'(WQ_DEPTH * 3 / 4);
-    cfg.wq_low  = 7'(WQ_DEPTH / 4);
+    cfg.wq_low = 7'(WQ_DEPTH / 4);
 
     rst_n = 1'b0;
     for (int t = 0; t < TAG_SPACE; t++) tag_owner[t] = -1;
@@ -1774,13 +1916,13 @@ module tb_sched #(
     repeat (2) @(posedge clk);
 
     case (test_name)
-      "r3":         test_r3();
-      "r4_fence":   test_r4_fence();
+      "r3":           test_r3();
+      "r4_fence":     test_r4_fence();
       "r4_read_wait": test_r4_read_wait();
-      "r4_high":    test_r4_high();
-      "write_age":  test_write_age();
-      "force":      test_force();
-      "aged":       test_aged();
+      "r4_high":      test_r4_high();
+      "write_age":    test_write_age();
+      "force":        test_force();
+      "aged":         test_aged();
       "r5": begin
         gen_bank_mask = (1 << 0) | (1 << BANKS_PER_GROUP);
         gen_rows      = 2;
@@ -1806,20 +1948,30 @@ module tb_sched #(
         gen_fence_period   = 3000;
         run_random(count, 300_000);
       end
-      default: $fatal(1, "unknown test %s", test_name);
+      default:        $fatal(1, "unknown test %s", test_name);
     endcase
 
     wait_cycles(30);
     if (pending.size() != 0) fail($sformatf("%0d requests never issued", pending.size()));
-    if (rd_credit_total != rd_accepted) fail($sformatf("%0d read credits for %0d pieces", rd_credit_total, rd_accepted));
-    if (wr_credit_total != wr_accepted) fail($sformatf("%0d write credits for %0d writes", wr_credit_total, wr_accepted));
+    if (rd_credit_total != rd_accepted)
+      fail($sformatf("%0d read credits for %0d pieces", rd_credit_total, rd_accepted));
+    if (wr_credit_total != wr_accepted)
+      fail($sformatf("%0d write credits for %0d writes", wr_credit_total, wr_accepted));
     if (rd_done != rd_accepted || wr_done != wr_accepted) begin
-      fail($sformatf("finished %0d of %0d pieces and %0d of %0d writes", rd_done, rd_accepted, wr_done, wr_accepted));
+      fail($sformatf(
+           "finished %0d of %0d pieces and %0d of %0d writes",
+           rd_done,
+           rd_accepted,
+           wr_done,
+           wr_accepted
+           ));
     end
 
     window = last_done - first_accept + 1;
-    $display("%s: %0d pieces, %0d writes, %0d drains, %0d refreshes, %0d fences (longest %0d cycles), %0d auto-precharges",
-             test_name, rd_accepted, wr_accepted, drain_starts, rf_count, fence_count, fence_max, ap_count);
+    $display(
+        "%s: %0d pieces, %0d writes, %0d drains, %0d refreshes, %0d fences (longest %0d cycles), %0d auto-precharges",
+        test_name, rd_accepted, wr_accepted, drain_starts, rf_count, fence_count, fence_max,
+        ap_count);
     $display("%s: longest wait %0d cycles, age cap %0d", test_name, max_wait, cfg.age_cap);
     $display("%s: row-hit rules checked on %0d PRE offers and %0d row-miss offers", test_name,
              pre_hit_checks, hit_choice_checks);
@@ -1829,8 +1981,11 @@ module tb_sched #(
     end
 
     if (aged_order_count != 0) begin
-      fail($sformatf("%0d pieces started past an older aged read for another row of their bank, first: %s",
-                     aged_order_count, aged_order_first));
+      fail($sformatf(
+           "%0d pieces started past an older aged read for another row of their bank, first: %s",
+           aged_order_count,
+           aged_order_first
+           ));
     end
     if (errors != 0) $fatal(1, "%0d errors", errors);
     $display("TEST PASSED");
@@ -1840,29 +1995,48 @@ module tb_sched #(
   // ==========================================================================
   // Assertions
   // ==========================================================================
-  a_col_kind: assert property (@(posedge clk) disable iff (!rst_n)
+  a_col_kind :
+  assert property (@(posedge clk) disable iff (!rst_n)
     col_valid |-> col.cmd inside {CMD_RD, CMD_WR});
 
-  a_row_kind: assert property (@(posedge clk) disable iff (!rst_n)
+  a_row_kind :
+  assert property (@(posedge clk) disable iff (!rst_n)
     row_valid |-> row.cmd inside {CMD_ACT, CMD_PRE});
 
-  a_rd_ready: assert property (@(posedge clk) disable iff (!rst_n)
-    col_valid && col.cmd == CMD_RD |-> rdy_rd[bank_of(col.bg, col.ba)]);
+  a_rd_ready :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    col_valid && col.cmd == CMD_RD |-> rdy_rd[bank_of(
+      col.bg, col.ba
+  )]);
 
-  a_wr_ready: assert property (@(posedge clk) disable iff (!rst_n)
-    col_valid && col.cmd == CMD_WR |-> rdy_wr[bank_of(col.bg, col.ba)]);
+  a_wr_ready :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    col_valid && col.cmd == CMD_WR |-> rdy_wr[bank_of(
+      col.bg, col.ba
+  )]);
 
-  a_act_ready: assert property (@(posedge clk) disable iff (!rst_n)
-    row_valid && row.cmd == CMD_ACT |-> rdy_act[bank_of(row.bg, row.ba)]);
+  a_act_ready :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    row_valid && row.cmd == CMD_ACT |-> rdy_act[bank_of(
+      row.bg, row.ba
+  )]);
 
-  a_pre_ready: assert property (@(posedge clk) disable iff (!rst_n)
-    row_valid && row.cmd == CMD_PRE |-> rdy_pre[bank_of(row.bg, row.ba)]);
+  a_pre_ready :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    row_valid && row.cmd == CMD_PRE |-> rdy_pre[bank_of(
+      row.bg, row.ba
+  )]);
 
-  a_act_blocked: assert property (@(posedge clk) disable iff (!rst_n)
-    row_valid && row.cmd == CMD_ACT |-> !(act_block[bank_of(row.bg, row.ba)]
-                                          && act_block_q[bank_of(row.bg, row.ba)]));
+  a_act_blocked :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    row_valid && row.cmd == CMD_ACT |-> !(act_block[bank_of(
+      row.bg, row.ba
+  )] && act_block_q[bank_of(
+      row.bg, row.ba
+  )]));
 
-  a_grant_offered: assert property (@(posedge clk) disable iff (!rst_n)
+  a_grant_offered :
+  assert property (@(posedge clk) disable iff (!rst_n)
     (col_grant |-> col_valid) and (row_grant |-> row_valid));
 
   // Edges seen in reset. The quiet check starts at the second one, because
@@ -1872,10 +2046,13 @@ module tb_sched #(
 
   always @(posedge clk) reset_edges <= rst_n ? 0 : reset_edges + 1;
 
-  a_quiet_in_reset: assert property (@(posedge clk)
+  a_quiet_in_reset :
+  assert property (@(posedge clk)
     reset_edges > 0 && !rst_n |-> !col_valid && !row_valid && !rd_credit && !wr_credit);
 
-  a_outputs_known: assert property (@(posedge clk) disable iff (!rst_n)
-    !$isunknown({col_valid, row_valid, rd_credit, wr_credit, drain}));
+  a_outputs_known :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+      {col_valid, row_valid, rd_credit, wr_credit, drain}
+  ));
 
 endmodule
