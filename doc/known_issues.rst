@@ -10,13 +10,14 @@ point is listed below with its reason. Tests named here also stand in the
 test suite's list of known failures (``dv/known_failures.txt``), so they run
 in every regression and are reported apart from new failures.
 
-1.1 Failing tests
------------------
+1.1 Failing tests and proofs
+----------------------------
 
-The test below fails and is kept in the suite.
+The tests and proofs below fail and are kept. ``make test`` and ``make
+formal`` report them apart from new failures.
 
 === ============================= =================================================================
-No. Test                          Reason and state
+No. Test or proof                 Reason and state
 === ============================= =================================================================
 1   top_sr_short_4ch              With 800-cycle requests and 800-cycle gaps in per-bank mode, some
                                   requests end with no SRE. Each exit adds one owed refresh to
@@ -25,6 +26,20 @@ No. Test                          Reason and state
                                   before the next entry. No bank missed its deadline. The test's
                                   rule that every request holds an SRE is stricter than the
                                   specification, which sets no bound on entry time.
+2   fv_rob-prove                  The induction run of in-order, lossless release through an
+                                  8-slot reorder buffer is undecided at its 300 s limit (base case
+                                  passes). The bounded run (fv_rob-bmc) finds no failure in 10
+                                  steps, which covers every line filled once but not the reuse of
+                                  every line, which needs more than 17 steps.
+3   fv_sched-prove_read,          The scheduler's age-cap bound (N = 482 cycles at two banks and
+    fv_sched-prove_write,         four-entry queues, derived per request ahead from phase bounds
+    fv_sched-prove_hold           that are estimated, not proved) is not proved. The read run is
+                                  undecided at 300 s, and the write and hold runs fail their
+                                  induction step from states that meet the invariants but may not
+                                  be reachable. The base cases pass to depth 10 and 6. The same
+                                  properties hold as concurrent assertions in every test of
+                                  ``make test``, with bounds of 4,096 cycles past the cap and
+                                  1,024 per phase.
 === ============================= =================================================================
 
 1.2 Targets and sign-off steps
@@ -35,50 +50,49 @@ The items below are missed targets and steps that do not pass.
 === ============================= =================================================================
 No. Item                          Reason and state
 === ============================= =================================================================
-2   400 MHz not met before        ``make synth`` misses the 2,500 ps clock at the slow corner with
-    layout                        ideal clocks. After two rounds of RTL fixes the one-channel build
-                                  has a worst slack of -253 ps (from -440 ps) over 896 endpoints,
-                                  in the arbiter's legality bits and the refresh ledger (from the
-                                  refresh manager's state through the grant), the reorder buffer's
-                                  lane queue and macro inputs, the address map's lane product and
-                                  the index fetcher. The shipped build was last synthesized before
-                                  these fixes (-521 ps). Hold is not timed before layout.
-3   Engine area                   The shipped build synthesizes to about 1.8 million cells and the
-                                  one-channel build to about 1.1 million. The pooling accumulators
-                                  and their drain buffer hold about 112,000 bits in flops, and each
-                                  channel's scheduler takes about 220,000 cells. A RAM accumulator
-                                  saves area only with a deeper drain or narrower terms.
-4   Layout by unit, pooling not   ``make pnr`` lays out the one-channel build unit by unit. The
-    laid out                      pooling input, accumulator and output stages exceed 40,000 cells
-                                  and are not laid out, and neither is the glue logic of the top,
-                                  channel and host levels. The reorder buffer routes clean, but its
-                                  equivalence check gets no answer after the one reset edge that
-                                  the specification requires (it is proved after two). The layout
-                                  was run before the last timing changes.
-5   Formal proofs fail            ``make formal`` does not pass and is not in CI. The all-bank
-                                  refresh deadline is proved by induction. Per-bank, round-robin
-                                  and power-state refresh runs reach their time limit, forced
-                                  per-bank refresh above a fallback threshold of zero is not
-                                  proved, the scheduler's bounds are undecided (bounded runs show
-                                  a wait of at least 24 cycles past a cap of zero), and reorder-
-                                  buffer release is bounded to 10 steps, short of line reuse. The
-                                  refresh and scheduler proofs run at 8 banks with traffic on two,
-                                  because neither unit builds below 8 banks.
-6   Coverage not measured in full ``make coverage`` runs the testbench under Verilator, but it has
-                                  run 21 of the tests only (96.9% of lines and 91.0% of branches
-                                  on those). The scheduler unit tests and the four-channel builds
-                                  have not run under it, five cover points were not hit, and it is
-                                  not in CI because its builds take over an hour on this machine.
-7   Netlist from X                ``make gates`` passes top_smoke on the one-channel netlist and
-                                  the reset check from X. Started from X instead of random values,
-                                  the netlist hangs: the reorder buffer's lane planner compares
-                                  window entries that were never written, and the unknown value
-                                  reaches its control state. The RTL gives the same result for any
-                                  real contents of those entries.
-8   Coverage and proofs not in    CI runs lint, the elaboration check, the 30 mutants and 81 tests
-    CI                            in 25 minutes on eight cores. Coverage and the proofs, which the
-                                  specification adds to CI once every unit runs at the top level,
-                                  are not in it (items 5 and 6).
+4   400 MHz not met before        ``make synth`` misses the 2,500 ps clock at the slow corner with
+    layout                        ideal clocks after three rounds of RTL fixes. The one-channel
+                                  build has a worst slack of -225.6 ps over 657 endpoints and the
+                                  shipped build -279.4 ps over 1,728. The worst paths run from the
+                                  reorder buffer's lane queue to its RAM macros' inputs, through
+                                  the arbiter's all-bank legality from the refresh manager's
+                                  state, and in the refresh ledger. Laid out unit by unit, every
+                                  block but the channel meets timing (item 6).
+5   Engine area                   The shipped build synthesizes to about 1.87 million cells and
+                                  the one-channel build to about 1.11 million. The pooling
+                                  accumulators and their drain buffer hold about 112,000 bits in
+                                  flops, and each channel's scheduler takes about 220,000 cells.
+6   Layout: channel misses by     ``make pnr`` lays out the one-channel build in 17 blocks. Sixteen
+    7 ps, glue not laid out       route with no DRC fault, meet setup and hold at WC and BC, and
+                                  are proved equal to their RTL. The channel, laid out whole at 8
+                                  banks and 16-entry queues, misses setup at WC by 7 ps (TNS
+                                  -7 ps) on a path from its configuration input, which is given 35%
+                                  of the cycle as input delay, to the refresh ledger's accrual
+                                  timer. This is the second layout attempt. The pooling
+                                  accumulator is laid out at one chunk (D up to 128), and the glue
+                                  logic of the top level and of the pooling unit is not laid out.
+7   Coverage not measured in      ``make coverage`` builds the testbench in Verilator without
+    full, not in CI               optimization (5 to 6 minutes for a one-channel top-level build,
+                                  10 to 11 for four channels) and runs each test with its seed,
+                                  but the runs take up to 21 minutes each. A run of the suite on
+                                  the shared eight-core machine did not finish in about 90
+                                  minutes, so coverage is not in CI. On the 37
+                                  tests that passed in the last partial run (41 of 80 ran), 97.0%
+                                  of lines and 91.8% of branches were hit. The channel units
+                                  (89.0%), the host units (89.2%) and the macro models (83.3%) are
+                                  below 90% of branches. The cover points of reset with rows in
+                                  flight on every channel, reset with a window write open and an
+                                  access in the first cycle come from reset tests that fail only
+                                  under Verilator (item 8), and self-refresh entry with refreshes
+                                  owed from a test that did not finish, so these four are not hit.
+8   Tests that fail under         top_reset, top_reset_4ch and top_reset_all_4ch fail under
+    Verilator                     Verilator with "register read not accepted in the first cycle
+                                  after reset", where the simulator of ``make test`` passes them.
+                                  The testbench releases reset at a falling edge and presents the
+                                  read in the same step. Whether the testbench or the design is at
+                                  fault was not found. sched_rand_age2000 fails under Verilator,
+                                  whose random stimulus for the seed differs, with a forced refresh
+                                  not issued within the testbench's bound of 37 cycles.
 === ============================= =================================================================
 
 1.3 Limits and weaknesses
@@ -110,18 +124,16 @@ No. Item                          Reason and state
                                   which leave what the pick sees unchanged.
 15  Test stimulus gaps            Row updates racing gathers mostly land before the gather (few
                                   old-record outcomes). The read queues' fill before reset is
-                                  inferred from the device's owed reads. Round-robin mode never
-                                  builds up owed refreshes under reads. The self-refresh idle
-                                  timer, PDE during a REFPB and saturation of the histogram bins
-                                  are not tested. The reset test holds input valids high during
-                                  reset, which AXI does not require, to see that no ready follows.
-16  Ratio tests read run logs     perf_ratio_reads and perf_ratio_updates take a run as passed from
-                                  its TEST PASSED line. A run that prints it and then fails on a
-                                  concurrent assertion still counts, although make test reports
-                                  that run as failed.
-17  slang pedantic warnings       Lint runs slang at its default warnings with every warning an
+                                  inferred from the device's owed reads. A histogram bin's
+                                  saturation needs 2^32 pieces and is not reached, so the
+                                  largest-owed counter's saturation stands in for it
+                                  (top_owed_max_4ch). Idle self-refresh entry with refreshes owed
+                                  is not reached, because the idle test runs with pull-in 0.
+16  slang pedantic warnings       Lint runs slang at its default warnings with every warning an
                                   error. Its extra warning groups report about 350 findings that
                                   have not been reviewed.
-18  Source formatting             Not every file has been run through the Verible formatter, and
-                                  lint does not check formatting.
+17  Refresh proofs' environment   The refresh proofs hold for two banks, a tREFI of 64 and ready
+                                  bits low for at most 3 cycles. Other timing values and bank
+                                  counts are covered by simulation only, and the device's own
+                                  refresh-debt check is not modelled in the proofs.
 === ============================= =================================================================
