@@ -6,6 +6,7 @@
 bmc
 cover
 prove
+track_prove
 
 [options]
 timeout 300
@@ -15,21 +16,25 @@ cover: mode cover
 cover: depth 14
 prove: mode prove
 prove: depth 1
+track_prove: mode prove
 
 [engines]
 bmc: smtbmc bitwuzla
 cover: smtbmc bitwuzla
 prove: smtbmc yices
+track_prove: abc pdr
 
 [script]
 bmc: read_slang -D SYNTHESIS -D FORMAL evn_pkg.sv fakeregfile_128x64.sv fakeregfile_64x64.sv fakeregfile_32x46.sv evn_ram_1r1w.sv evn_fifo.sv evn_rob_queue.sv evn_rob.sv fv_rob_sva.sv fv_rob.sv --top fv_rob
 cover: read_slang -D SYNTHESIS -D FORMAL evn_pkg.sv fakeregfile_128x64.sv fakeregfile_64x64.sv fakeregfile_32x46.sv evn_ram_1r1w.sv evn_fifo.sv evn_rob_queue.sv evn_rob.sv fv_rob_sva.sv fv_rob.sv --top fv_rob
 prove: read_slang -D SYNTHESIS -D FORMAL -D FV_INVARIANTS evn_pkg.sv fakeregfile_128x64.sv fakeregfile_64x64.sv fakeregfile_32x46.sv evn_ram_1r1w.sv evn_fifo.sv evn_rob_queue.sv evn_rob.sv fv_rob_sva.sv fv_rob.sv --top fv_rob
+track_prove: read_slang -D SYNTHESIS -D FORMAL -D FV_TRACK evn_pkg.sv fakeregfile_128x64.sv fakeregfile_64x64.sv fakeregfile_32x46.sv evn_ram_1r1w.sv evn_fifo.sv evn_rob_queue.sv evn_rob.sv fv_rob.sv --top fv_rob
 prep -top fv_rob
 flatten
 bmc: memory_map fv_rob/u_rob.g_part* fv_rob/u_rob.u_out* fv_rob/u_check.data_mem_r
 cover: memory_map fv_rob/u_rob.g_part* fv_rob/u_rob.u_out* fv_rob/u_check.data_mem_r
 prove: memory_map
+track_prove: memory_map
 opt -fast
 opt_clean
 

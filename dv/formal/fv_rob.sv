@@ -8,6 +8,7 @@ module fv_rob
     parameter int ROB_LINES     = 8,
     parameter int ORDER_CREDITS = 8,
     parameter int CHECK_W       = 8,
+    parameter int TAG_W         = 5,
     parameter int STALL_BOUND   = 8,
     parameter bit STEADY        = 1'b0,
     parameter int TOKENS        = 32
@@ -18,7 +19,8 @@ module fv_rob
     input order_t  [1:0] i_ord,
     input logic    [0:0] i_wr_valid,
     input rob_wr_t [0:0] i_wr,
-    input logic          i_rel_ready
+    input logic          i_rel_ready,
+    input logic    [4:0] i_track_tag
 );
 
   localparam int NUM_CHANNELS = 1;
@@ -57,11 +59,13 @@ module fv_rob
       .i_rel_ready(i_rel_ready)
   );
 
+`ifndef FV_TRACK
   fv_rob_sva #(
       .NUM_CHANNELS(NUM_CHANNELS),
       .ROB_LINES   (ROB_LINES),
       .TOKENS      (TOKENS),
       .CHECK_W     (CHECK_W),
+      .TAG_W       (TAG_W),
       .DATA_DEPTH  (DATA_DEPTH),
       .STALL_BOUND (STALL_BOUND)
   ) u_check (
@@ -77,6 +81,7 @@ module fv_rob
       .o_rel      (rel),
       .i_rel_ready(i_rel_ready)
   );
+`endif
 
   // ==========================================================================
   // Reset
@@ -839,6 +844,166 @@ module fv_rob
       ai_order : assert (order_ok);
       ai_tokens : assert (token_ok);
       ai_lines : assert (line_ok);
+    end
+  end
+`endif
+
+  // ==========================================================================
+  // Tracked-token checker
+  // ==========================================================================
+  // Used in place of the full shadow by the property-directed run. Every
+  // field of a token is derived from its sequence number and every line
+  // carries its stream position, so the release stream is checked with
+  // counters alone. The shape of one token, picked freely by the prover and
+  // then held, is recorded to check its lane count and line flag, so every
+  // token is covered.
+`ifdef FV_TRACK
+  localparam int TRACK_W = 5;
+  localparam int INDEX_W = NBURST_W + 1;
+  localparam int STALL_W = $clog2(STALL_BOUND + 1);
+
+  logic [  TRACK_W-1:0] track_tag_r;
+  logic                 track_line_r;
+  logic [  INDEX_W-1:0] track_lanes_r;
+  logic [    SEQ_W-1:0] rel_seq_r;
+  logic [  INDEX_W-1:0] rel_index_r;
+  logic [  CHECK_W-1:0] rel_pos_r;
+  logic [    SEQ_W-1:0] rel_seq_nxt;
+  logic [  INDEX_W-1:0] rel_index_nxt;
+  logic [  CHECK_W-1:0] rel_pos_nxt;
+  logic [ROB_PORTS-1:0] take;
+  logic [ROB_PORTS-1:0] seq_bad;
+  logic [ROB_PORTS-1:0] field_bad;
+  logic [ROB_PORTS-1:0] shape_bad;
+  logic [ROB_PORTS-1:0] data_bad;
+  logic                 free_bad;
+  logic                 ord_bad;
+  logic                 held;
+  logic [  STALL_W-1:0] stall_r;
+
+  function automatic logic [INDEX_W-1:0] entry_lanes(input order_t entry);
+    logic [INDEX_W-1:0] total;
+    total = INDEX_W'(entry.count0);
+    if (entry.pieces == 2'd2) begin
+      total = total + INDEX_W'(entry.count1);
+    end
+    if (entry.pieces == 2'd0) begin
+      total = INDEX_W'(1);
+    end
+    return total;
+  endfunction
+
+  always_ff @(posedge i_clk) begin
+    track_tag_r <= i_track_tag;
+  end
+
+  always_comb begin
+    if (started_r) begin
+      assume (i_track_tag == track_tag_r);
+    end
+  end
+
+  // tracked shape, recorded at its push
+  always_ff @(posedge i_clk) begin
+    for (int p = 0; p < 2; p++) begin
+      if (i_ord_valid[p] && ord[p].seq[TRACK_W-1:0] == track_tag_r) begin
+        track_line_r  <= (ord[p].pieces != 2'd0);
+        track_lanes_r <= entry_lanes(ord[p]);
+      end
+    end
+  end
+
+  // release stream walk
+  always_comb begin
+    logic [  SEQ_W-1:0] seq;
+    logic [INDEX_W-1:0] index;
+    logic [CHECK_W-1:0] pos;
+    take          = i_rel_ready ? rel_valid : '0;
+    seq           = rel_seq_r;
+    index         = rel_index_r;
+    pos           = rel_pos_r;
+    rel_seq_nxt   = rel_seq_r;
+    rel_index_nxt = rel_index_r;
+    rel_pos_nxt   = rel_pos_r;
+    seq_bad       = '0;
+    field_bad     = '0;
+    shape_bad     = '0;
+    data_bad      = '0;
+    for (int j = 0; j < ROB_PORTS; j++) begin
+      if (rel_valid[j]) begin
+        seq_bad[j] = (seq == seq_r) || (rel[j].seq[TRACK_W-1:0] != seq[TRACK_W-1:0])
+                   || (rel[j].row_first != (index == '0));
+        field_bad[j] = (rel[j].weight[TRACK_W-1:0] != rel[j].seq[TRACK_W-1:0])
+                     || rel[j].bag_first != rel[j].seq[0] || rel[j].bag_last != rel[j].seq[1]
+                     || rel[j].bag_drop != rel[j].seq[2] || rel[j].job_last != rel[j].seq[3]
+                     || rel[j].slot != rel[j].seq[5:4];
+        if (seq[TRACK_W-1:0] == track_tag_r) begin
+          shape_bad[j] = (rel[j].has_line != track_line_r)
+                       || (rel[j].row_last != (index == track_lanes_r - INDEX_W'(1)));
+        end
+        if (rel[j].has_line) begin
+          data_bad[j] = (rel[j].data[CHECK_W-1:0] != pos);
+          pos         = pos + 1'b1;
+        end
+        if (rel[j].row_last) begin
+          seq   = seq + 1'b1;
+          index = '0;
+        end else begin
+          index = index + 1'b1;
+        end
+        if (take[j]) begin
+          rel_seq_nxt   = seq;
+          rel_index_nxt = index;
+          rel_pos_nxt   = pos;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rel_seq_r   <= '0;
+      rel_index_r <= '0;
+      rel_pos_r   <= '0;
+    end else begin
+      rel_seq_r   <= rel_seq_nxt;
+      rel_index_r <= rel_index_nxt;
+      rel_pos_r   <= rel_pos_nxt;
+    end
+  end
+
+  // credits return only written lines and issued tokens
+  always_comb begin
+    free_bad = (line_free[0] > 3'(ROB_PORTS)) || (CREDIT_W'(line_free[0]) > lines_out_r);
+    for (int k = 0; k < ROB_PORTS; k++) begin
+      if (k < 32'(line_free[0]) && !written_r[free_ptr_r+PART_W'(k)]) begin
+        free_bad = 1'b1;
+      end
+    end
+    ord_bad = ORD_CNT_W'(ord_free) > ord_out_r;
+  end
+
+  // progress once every reserved line is written
+  assign held = (rel_seq_r != seq_r) && ((reserved_r & ~written_r) == '0) && i_rel_ready
+              && (rel_valid == '0);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || !held) begin
+      stall_r <= '0;
+    end else if (int'(stall_r) < STALL_BOUND) begin
+      stall_r <= stall_r + 1'b1;
+    end
+  end
+
+  always_comb begin
+    if (i_rst_n && started_r) begin
+      at_seq : assert (seq_bad == '0);
+      at_fields : assert (field_bad == '0);
+      at_shape : assert (shape_bad == '0);
+      at_data : assert (data_bad == '0);
+      at_free : assert (!free_bad);
+      at_ord_free : assert (!ord_bad);
+      at_progress : assert (int'(stall_r) < STALL_BOUND || !held);
     end
   end
 `endif

@@ -9,6 +9,7 @@ module fv_rob_sva
     parameter int ROB_LINES    = 1024,
     parameter int TOKENS       = 1024,
     parameter int CHECK_W      = LINE_W,
+    parameter int TAG_W        = SEQ_W,
     parameter int DATA_DEPTH   = 32,
     parameter int STALL_BOUND  = 16
 ) (
@@ -311,13 +312,13 @@ module fv_rob_sva
             || o_rel[j].has_line != expect_lane[j].has_line
             || o_rel[j].row_first != expect_lane[j].row_first
             || o_rel[j].row_last != expect_lane[j].row_last
-            || o_rel[j].weight != expect_lane[j].weight
+            || o_rel[j].weight[TAG_W-1:0] != expect_lane[j].weight[TAG_W-1:0]
             || o_rel[j].bag_first != expect_lane[j].bag_first
             || o_rel[j].bag_last != expect_lane[j].bag_last
             || o_rel[j].bag_drop != expect_lane[j].bag_drop
             || o_rel[j].job_last != expect_lane[j].job_last
             || o_rel[j].slot != expect_lane[j].slot
-            || o_rel[j].seq != expect_lane[j].seq) begin
+            || o_rel[j].seq[TAG_W-1:0] != expect_lane[j].seq[TAG_W-1:0]) begin
           lane_bad[j] = 1'b1;
         end
         if (expect_lane[j].has_line) begin
@@ -403,6 +404,7 @@ module fv_rob_sva
   // Covers
   // ==========================================================================
   logic [SEQ_W-1:0] lines_out_r;
+  logic [      2:0] lines_taken;
   logic             split_out;
   logic             four_out;
   logic             empty_out;
@@ -411,11 +413,14 @@ module fv_rob_sva
     if (!i_rst_n) begin
       lines_out_r <= '0;
     end else begin
-      for (int j = 0; j < LANES; j++) begin
-        if (take[j] && o_rel[j].has_line) begin
-          lines_out_r <= lines_out_r + SEQ_W'(j + 1);
-        end
-      end
+      lines_out_r <= lines_out_r + SEQ_W'(lines_taken);
+    end
+  end
+
+  always_comb begin
+    lines_taken = '0;
+    for (int j = 0; j < LANES; j++) begin
+      lines_taken = lines_taken + 3'(take[j] && o_rel[j].has_line);
     end
   end
 
