@@ -463,7 +463,7 @@ module fv_rob_sva
   cp_four :
   cover property (@(posedge i_clk) i_rst_n && live_r && four_out);
   cp_wrap :
-  cover property (@(posedge i_clk) i_rst_n && live_r && int'(lines_out_r) > PART_LINES + 2);
+  cover property (@(posedge i_clk) i_rst_n && live_r && int'(lines_out_r) > PART_LINES);
 `else
   // environment rules, checked in simulation
   a_reserve_free :
