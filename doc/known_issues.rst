@@ -26,11 +26,15 @@ No. Test or proof                 Reason and state
                                   before the next entry. No bank missed its deadline. The test's
                                   rule that every request holds an SRE is stricter than the
                                   specification, which sets no bound on entry time.
-2   fv_rob-prove                  The induction run of in-order, lossless release through an
-                                  8-slot reorder buffer is undecided at its 300 s limit (base case
-                                  passes). The bounded run (fv_rob-bmc) finds no failure in 10
-                                  steps, which covers every line filled once but not the reuse of
-                                  every line, which needs more than 17 steps.
+2   fv_rob-prove,                 In-order, lossless release through an 8-slot reorder buffer is
+    fv_rob-track_prove,           not proved after two attempts. The induction run and a
+    fv_rob-cover                  tracked-token run under property-directed reachability are
+                                  undecided at their 300 s limits, and the cover of a released
+                                  reused line is not reached within 14 steps. The bounded run
+                                  (fv_rob-bmc) finds no failure in 10 steps, which covers every
+                                  line filled once but no reuse. Each step past 8 costs about ten
+                                  times the one before, in the unit's control logic. The same
+                                  properties hold as concurrent assertions in every test.
 3   fv_sched-prove_read,          The scheduler's age-cap bound (N = 482 cycles at two banks and
     fv_sched-prove_write,         four-entry queues, derived per request ahead from phase bounds
     fv_sched-prove_hold           that are estimated, not proved) is not proved. The read run is
