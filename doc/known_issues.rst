@@ -43,7 +43,7 @@ No. Test or proof                 Reason and state
                                   be reachable. The base cases pass to depth 10 and 6. The same
                                   properties hold as concurrent assertions in every test of
                                   ``make test``, with bounds of 4,096 cycles past the cap and
-                                  1,024 per phase.
+                                  1,024 per phase. This was the second attempt at these proofs.
 === ============================= =================================================================
 
 1.2 Targets and sign-off steps
