@@ -18,7 +18,7 @@ MUTANT_WAIVED    = $(shell awk -F'\t' '!/^\#/ && $$9 != "" { print $$1 }' $(MUTA
 mutants:
 	@rows="$(strip $(MUTANT_ROWS))"; tests="$(strip $(MUTANT_TESTS))"; \
 	[ -n "$$rows" ] || { echo "no unit has joined"; echo "0 killed, 0 survived"; exit 0; }; \
-	$(MAKE) -s --no-print-directory BUILD=$(MUTANT_DIR)/base \
+	$(MAKE) -s --no-print-directory -j $(JOBS) BUILD=$(MUTANT_DIR)/base \
 	  $(foreach test,$(MUTANT_TESTS),$(MUTANT_DIR)/base/test/$(test).status) >/dev/null; \
 	for test in $$tests; do \
 	  [ "$$(cat $(MUTANT_DIR)/base/test/$$test.status)" = pass ] \
