@@ -41,9 +41,16 @@ No. Test or proof                 Reason and state
                                   undecided at 300 s, and the write and hold runs fail their
                                   induction step from states that meet the invariants but may not
                                   be reachable. The base cases pass to depth 10 and 6. The same
-                                  properties hold as concurrent assertions in every test of
-                                  ``make test``, with bounds of 4,096 cycles past the cap and
-                                  1,024 per phase. This was the second attempt at these proofs.
+                                  properties run as concurrent assertions in ``make test``, with
+                                  bounds of 4,096 cycles past the cap and 1,024 per phase, and
+                                  hold in every test but top_hist_wrap_4ch (item 4). This was the
+                                  second attempt at these proofs.
+4   top_hist_wrap_4ch             The scheduler checker's queue invariant ``a_conflict`` (the
+                                  queue's row-conflict bits against the bank state) fires on
+                                  channel 0 after a self-refresh request with 24 pieces in
+                                  flight. The invariant was added for the scheduler proofs, and
+                                  the test's own result checks pass. Whether the invariant or the
+                                  design is wrong was not found.
 === ============================= =================================================================
 
 1.2 Targets and sign-off steps
@@ -54,19 +61,19 @@ The items below are missed targets and steps that do not pass.
 === ============================= =================================================================
 No. Item                          Reason and state
 === ============================= =================================================================
-4   400 MHz not met before        ``make synth`` misses the 2,500 ps clock at the slow corner with
+5   400 MHz not met before        ``make synth`` misses the 2,500 ps clock at the slow corner with
     layout                        ideal clocks after three rounds of RTL fixes. The one-channel
                                   build has a worst slack of -225.6 ps over 657 endpoints and the
                                   shipped build -279.4 ps over 1,728. The worst paths run from the
                                   reorder buffer's lane queue to its RAM macros' inputs, through
                                   the arbiter's all-bank legality from the refresh manager's
                                   state, and in the refresh ledger. Laid out unit by unit, every
-                                  block but the channel meets timing (item 6).
-5   Engine area                   The shipped build synthesizes to about 1.87 million cells and
+                                  block but the channel meets timing (item 7).
+6   Engine area                   The shipped build synthesizes to about 1.87 million cells and
                                   the one-channel build to about 1.11 million. The pooling
                                   accumulators and their drain buffer hold about 112,000 bits in
                                   flops, and each channel's scheduler takes about 220,000 cells.
-6   Layout: channel misses by     ``make pnr`` lays out the one-channel build in 17 blocks. Sixteen
+7   Layout: channel misses by     ``make pnr`` lays out the one-channel build in 17 blocks. Sixteen
     7 ps, glue not laid out       route with no DRC fault, meet setup and hold at WC and BC, and
                                   are proved equal to their RTL. The channel, laid out whole at 8
                                   banks and 16-entry queues, misses setup at WC by 7 ps (TNS
@@ -75,7 +82,7 @@ No. Item                          Reason and state
                                   timer. This is the second layout attempt. The pooling
                                   accumulator is laid out at one chunk (D up to 128), and the glue
                                   logic of the top level and of the pooling unit is not laid out.
-7   Coverage not measured in      ``make coverage`` builds the testbench in Verilator without
+8   Coverage not measured in      ``make coverage`` builds the testbench in Verilator without
     full, not in CI               optimization (5 to 6 minutes for a one-channel top-level build,
                                   10 to 11 for four channels) and runs each test with its seed,
                                   but the runs take up to 21 minutes each. A run of the suite on
@@ -87,9 +94,9 @@ No. Item                          Reason and state
                                   below 90% of branches. The cover points of reset with rows in
                                   flight on every channel, reset with a window write open and an
                                   access in the first cycle come from reset tests that fail only
-                                  under Verilator (item 8), and self-refresh entry with refreshes
+                                  under Verilator (item 9), and self-refresh entry with refreshes
                                   owed from a test that did not finish, so these four are not hit.
-8   Tests that fail under         top_reset, top_reset_4ch and top_reset_all_4ch fail under
+9   Tests that fail under         top_reset, top_reset_4ch and top_reset_all_4ch fail under
     Verilator                     Verilator with "register read not accepted in the first cycle
                                   after reset", where the simulator of ``make test`` passes them.
                                   The testbench releases reset at a falling edge and presents the
@@ -107,36 +114,36 @@ The items below are limits of the design or of its verification.
 === ============================= =================================================================
 No. Item                          Reason and state
 === ============================= =================================================================
-9   Power states need two levels  Self-refresh and power-down are not entered when the postpone
+10  Power states need two levels  Self-refresh and power-down are not entered when the postpone
     of room                       and pull-in limits add up to less than two, because no bank can
                                   reach the postpone limit minus two.
-10  Utilization with row updates  With 30% row-update writes the four channels reach 60% to 67% of
+11  Utilization with row updates  With 30% row-update writes the four channels reach 60% to 67% of
                                   peak. A full read queue under the default age cap keeps aged
                                   reads ahead of a drain's writes, so drains issue a few writes at
                                   a time. No target covers this traffic.
-11  Pooling capacity not          Two rows per cycle at D up to 128 and 0.5 at D = 512 are the
+12  Pooling capacity not          Two rows per cycle at D up to 128 and 0.5 at D = 512 are the
     observable at the port        pool's capacity. Four release lanes carry only 1.33 and 0.44
                                   rows per cycle of such rows, so pool_rate checks the port limit
                                   at those sizes.
-12  Fetcher rate on tiny bags     The token generator starts at most one bag per cycle, so bags of
+13  Fetcher rate on tiny bags     The token generator starts at most one bag per cycle, so bags of
                                   zero or one index run at one token per cycle.
-13  One piece per channel per     The address map enqueues one piece per channel per cycle, so the
+14  One piece per channel per     The address map enqueues one piece per channel per cycle, so the
     cycle                         one-channel build splits about 1.1 rows per cycle.
-14  Murphi pick model cut down    Only bank 0 of the pick model is forced. With both banks forced
+15  Murphi pick model cut down    Only bank 0 of the pick model is forced. With both banks forced
                                   the model passes but takes close to the five-minute limit. The
                                   pick model was not rerun after the scheduler's timing changes,
                                   which leave what the pick sees unchanged.
-15  Test stimulus gaps            Row updates racing gathers mostly land before the gather (few
+16  Test stimulus gaps            Row updates racing gathers mostly land before the gather (few
                                   old-record outcomes). The read queues' fill before reset is
                                   inferred from the device's owed reads. A histogram bin's
                                   saturation needs 2^32 pieces and is not reached, so the
                                   largest-owed counter's saturation stands in for it
                                   (top_owed_max_4ch). Idle self-refresh entry with refreshes owed
                                   is not reached, because the idle test runs with pull-in 0.
-16  slang pedantic warnings       Lint runs slang at its default warnings with every warning an
+17  slang pedantic warnings       Lint runs slang at its default warnings with every warning an
                                   error. Its extra warning groups report about 350 findings that
                                   have not been reviewed.
-17  Refresh proofs' environment   The refresh proofs hold for two banks, a tREFI of 64 and ready
+18  Refresh proofs' environment   The refresh proofs hold for two banks, a tREFI of 64 and ready
                                   bits low for at most 3 cycles. Other timing values and bank
                                   counts are covered by simulation only, and the device's own
                                   refresh-debt check is not modelled in the proofs.
