@@ -37,8 +37,9 @@ No. Test or proof                 Reason and state
                                   properties hold as concurrent assertions in every test.
 3   fv_sched-prove_read,          The scheduler's age-cap bound (N = 482 cycles at two banks and
     fv_sched-prove_write,         four-entry queues, derived per request ahead from phase bounds
-    fv_sched-prove_hold           that are estimated, not proved) is not proved. The read run is
-                                  undecided at 300 s, and the write and hold runs fail their
+    fv_sched-prove_hold           that are estimated, not proved) is not proved. The read run was
+                                  undecided at 300 s on a loaded machine and fails its induction
+                                  step when it finishes, and the write and hold runs fail their
                                   induction step from states that meet the invariants but may not
                                   be reachable. The base cases pass to depth 10 and 6. The same
                                   properties run as concurrent assertions in ``make test``, with
