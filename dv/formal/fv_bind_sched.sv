@@ -61,5 +61,10 @@ bind evn_sched fv_sched_sva #(
     .i_wq_hit      (u_wrq.hit_r),
     .i_wq_dep      (u_wrq.dep_r),
     .i_wq_elder    (u_wrq.elder),
+    .i_rq_issue_idx(rd_issue_idx),
+    .i_rdy_act     (i_rdy_act),
+    .i_rdy_pre     (i_rdy_pre),
+    .i_rdy_rd      (i_rdy_rd),
+    .i_rdy_wr      (i_rdy_wr),
     .i_stalled     (~|(i_rdy_act | i_rdy_pre | i_rdy_rd | i_rdy_wr))
 );

@@ -12,7 +12,9 @@ module fv_sched
     parameter int CAP_MIN = 0,
     parameter int CAP_MAX = 4,
     parameter int COUNT_MAX = 2,
-    parameter int READY_WAIT = 2,
+    parameter int ACT_WAIT = 3,
+    parameter int PRE_WAIT = 2,
+    parameter int COL_WAIT = 1,
     parameter int OPEN_BOUND = 16,
     parameter int SHUT_BOUND = 12,
     parameter int HIT_BOUND = 20,
@@ -20,7 +22,8 @@ module fv_sched
     parameter int CAP_BOUND  = (RQ_DEPTH + WQ_DEPTH)
                                * (4 + OPEN_BOUND + SHUT_BOUND + HIT_BOUND + RUN_BOUND) + 2,
     parameter int TAGS = 16,
-    parameter bit [3:0] CHECKS = 4'b1111
+    parameter int OFFER_BOUND = 4,
+    parameter bit [5:0] CHECKS = 6'b111111
 ) (
     input logic                        i_clk,
     input logic                        i_rst_n,
@@ -121,6 +124,8 @@ module fv_sched
       .TAG_ENTRIES(TAGS),
       .HOLD_SLACK (3),
       .CAP_MAX    (CAP_MAX),
+      .OFFER_BOUND(OFFER_BOUND),
+      .BURSTS_MAX (COUNT_MAX),
       .CHECKS     (CHECKS)
   ) u_check (
       .i_clk         (i_clk),
@@ -171,6 +176,11 @@ module fv_sched
       .i_wq_hit      (u_sched.u_wrq.hit_r),
       .i_wq_dep      (u_sched.u_wrq.dep_r),
       .i_wq_elder    (u_sched.u_wrq.elder),
+      .i_rq_issue_idx(u_sched.rd_issue_idx),
+      .i_rdy_act     (rdy_act),
+      .i_rdy_pre     (rdy_pre),
+      .i_rdy_rd      (rdy_rd),
+      .i_rdy_wr      (rdy_wr),
       .i_stalled     (~|(rdy_act | rdy_pre | rdy_rd | rdy_wr))
   );
 
@@ -269,11 +279,15 @@ module fv_sched
     wr.mask  = '0;
   end
 
-  // No refresh acts on the banks here, so every tracked request is counted
-  ap_calm :
-  assert property (@(posedge i_clk)
-    !i_rst_n || (u_check.loud_r == '0 && (u_check.rq_calm_r | ~u_sched.rq_valid) == '1
-                 && (u_check.wq_calm_r | ~u_sched.wq_valid) == '1));
+  // No refresh acts on the banks here, so every tracked request is counted.
+  // The offer runs need no such fact, because a count that restarts only
+  // shortens a wait.
+  if (CHECKS[3:0] != '0) begin : g_calm
+    ap_calm :
+    assert property (@(posedge i_clk)
+      !i_rst_n || (u_check.loud_r == '0 && (u_check.rq_calm_r | ~u_sched.rq_valid) == '1
+                   && (u_check.wq_calm_r | ~u_sched.wq_valid) == '1));
+  end
 
   // Queue entries hold only the pieces, banks and rows that are pushed
   logic env_ok;
@@ -318,25 +332,30 @@ module fv_sched
   // ==========================================================================
   // Ready bits
   // ==========================================================================
-  // A ready bit is set within READY_WAIT cycles. Like the timers behind it, it
-  // falls only in the cycle after a command that the timing table links to it
-  // (section 7.3): an ACT to any bank, a PRE or auto-precharge to the bank for
-  // ACT; an ACT, RD or WR to the bank for PRE; an ACT to the bank or any RD or
-  // WR for RD and WR. Banks without traffic stay ready.
-  logic [TRAFFIC-1:0]             act_r;
-  logic [TRAFFIC-1:0]             pre_r;
-  logic [TRAFFIC-1:0]             rd_r;
-  logic [TRAFFIC-1:0]             wr_r;
-  logic [TRAFFIC-1:0]             act_cause;
-  logic [TRAFFIC-1:0]             pre_cause;
-  logic [TRAFFIC-1:0]             col_cause;
-  logic [TRAFFIC-1:0]             act_cause_r;
-  logic [TRAFFIC-1:0]             pre_cause_r;
-  logic [TRAFFIC-1:0]             col_cause_r;
-  logic [TRAFFIC-1:0][WAIT_W-1:0] act_wait_r;
-  logic [TRAFFIC-1:0][WAIT_W-1:0] pre_wait_r;
-  logic [TRAFFIC-1:0][WAIT_W-1:0] rd_wait_r;
-  logic [TRAFFIC-1:0][WAIT_W-1:0] wr_wait_r;
+  // Ready bits follow the command-timer proof. While the bank state allows
+  // a command, its ready bit is set once ACT_WAIT, PRE_WAIT or COL_WAIT
+  // cycles have passed since the last command that the timing table links
+  // to it, and it falls only in the cycle after such a command: an ACT to
+  // any bank, or a PRE or auto-precharge to the bank, for ACT; an ACT, RD or
+  // WR to the bank for PRE; an ACT to the bank or any RD or WR for RD and WR.
+  // Banks without traffic stay ready.
+  localparam int SINCE_W = 3;
+
+  logic [TRAFFIC-1:0]              act_r;
+  logic [TRAFFIC-1:0]              pre_r;
+  logic [TRAFFIC-1:0]              rd_r;
+  logic [TRAFFIC-1:0]              wr_r;
+  logic [TRAFFIC-1:0]              act_cause;
+  logic [TRAFFIC-1:0]              pre_cause;
+  logic [TRAFFIC-1:0]              col_cause;
+  logic [TRAFFIC-1:0]              act_cause_r;
+  logic [TRAFFIC-1:0]              pre_cause_r;
+  logic [TRAFFIC-1:0]              col_cause_r;
+  logic [TRAFFIC-1:0][SINCE_W-1:0] act_since_r;
+  logic [TRAFFIC-1:0][SINCE_W-1:0] pre_since_r;
+  logic [TRAFFIC-1:0][SINCE_W-1:0] col_since_r;
+  logic [TRAFFIC-1:0]              open_r;
+  logic [TRAFFIC-1:0]              open_prev_r;
 
   always_comb begin
     rdy_act = '1;
@@ -397,10 +416,11 @@ module fv_sched
       act_cause_r <= '0;
       pre_cause_r <= '0;
       col_cause_r <= '0;
-      act_wait_r  <= '0;
-      pre_wait_r  <= '0;
-      rd_wait_r   <= '0;
-      wr_wait_r   <= '0;
+      act_since_r <= '0;
+      pre_since_r <= '0;
+      col_since_r <= '0;
+      open_r      <= '0;
+      open_prev_r <= '0;
       deny_r      <= 1'b0;
     end else begin
       act_r       <= rdy_act[TRAFFIC-1:0];
@@ -411,28 +431,47 @@ module fv_sched
       pre_cause_r <= pre_cause;
       col_cause_r <= col_cause;
       deny_r      <= row_valid && !row_grant;
+      open_prev_r <= open_r;
       for (int b = 0; b < TRAFFIC; b++) begin
-        act_wait_r[b] <= rdy_act[b] ? '0 : act_wait_r[b] + 1'b1;
-        pre_wait_r[b] <= rdy_pre[b] ? '0 : pre_wait_r[b] + 1'b1;
-        rd_wait_r[b]  <= rdy_rd[b] ? '0 : rd_wait_r[b] + 1'b1;
-        wr_wait_r[b]  <= rdy_wr[b] ? '0 : wr_wait_r[b] + 1'b1;
+        act_since_r[b] <= act_cause[b] ? '0 : act_since_r[b] + SINCE_W'(act_since_r[b] != '1);
+        pre_since_r[b] <= pre_cause[b] ? '0 : pre_since_r[b] + SINCE_W'(pre_since_r[b] != '1);
+        col_since_r[b] <= col_cause[b] ? '0 : col_since_r[b] + SINCE_W'(col_since_r[b] != '1);
+      end
+      for (int s = 0; s < 2; s++) begin
+        if (issue_valid[s] && issue[s].bg == '0 && 32'(issue[s].ba) < TRAFFIC) begin
+          if (issue[s].cmd == CMD_ACT) begin
+            open_r[issue[s].ba[0]] <= 1'b1;
+          end
+          if (issue[s].cmd == CMD_PRE || (issue[s].cmd inside {CMD_RD, CMD_WR} && issue[s].ap)) begin
+            open_r[issue[s].ba[0]] <= 1'b0;
+          end
+        end
       end
     end
   end
 
   always_comb begin
     for (int b = 0; b < TRAFFIC; b++) begin
-      assume (rdy_act[b] || 32'(act_wait_r[b]) < READY_WAIT);
-      assume (rdy_pre[b] || 32'(pre_wait_r[b]) < READY_WAIT);
-      assume (rdy_rd[b] || 32'(rd_wait_r[b]) < READY_WAIT);
-      assume (rdy_wr[b] || 32'(wr_wait_r[b]) < READY_WAIT);
-      if (started_r) begin
-        assume (rdy_act[b] || !act_r[b] || act_cause_r[b]);
-        assume (rdy_pre[b] || !pre_r[b] || pre_cause_r[b]);
-        assume (rdy_rd[b] || !rd_r[b] || col_cause_r[b]);
-        assume (rdy_wr[b] || !wr_r[b] || col_cause_r[b]);
+      if (!open_r[b]) begin
+        assume (rdy_act[b] || 32'(act_since_r[b]) < ACT_WAIT);
+        if (started_r) begin
+          assume (rdy_act[b] || !act_r[b] || act_cause_r[b]);
+        end
+      end else begin
+        assume (rdy_pre[b] || 32'(pre_since_r[b]) < PRE_WAIT);
+        assume (rdy_rd[b] || 32'(col_since_r[b]) < COL_WAIT);
+        assume (rdy_wr[b] || 32'(col_since_r[b]) < COL_WAIT);
+        if (started_r) begin
+          assume (rdy_pre[b] || !pre_r[b] || pre_cause_r[b]);
+          assume (rdy_rd[b] || !rd_r[b] || col_cause_r[b]);
+          assume (rdy_wr[b] || !wr_r[b] || col_cause_r[b]);
+        end
       end
     end
   end
+
+  // The timers see a command's bank state a cycle before the scheduler does
+  ap_open_model :
+  assert property (@(posedge i_clk) !i_rst_n || open_prev_r == u_sched.open[TRAFFIC-1:0]);
 
 endmodule

@@ -16,7 +16,9 @@ module fv_sched_sva
     parameter int       HIT_BOUND   = 1024,
     parameter int       RUN_BOUND   = 1024,
     parameter int       CAP_MAX     = 65535,
-    parameter bit [3:0] CHECKS      = 4'b1111
+    parameter int       OFFER_BOUND = 4,
+    parameter int       BURSTS_MAX  = MAX_REC_BURSTS,
+    parameter bit [5:0] CHECKS      = 6'b111111
 ) (
     input logic                              i_clk,
     input logic                              i_rst_n,
@@ -68,6 +70,11 @@ module fv_sched_sva
     input logic [          WQ_DEPTH-1:0]                        i_wq_hit,
     input logic [          WQ_DEPTH-1:0][         RQ_DEPTH-1:0] i_wq_dep,
     input logic [          WQ_DEPTH-1:0][         WQ_DEPTH-1:0] i_wq_elder,
+    input logic [  $clog2(RQ_DEPTH)-1:0]                        i_rq_issue_idx,
+    input logic [         NUM_BANKS-1:0]                        i_rdy_act,
+    input logic [         NUM_BANKS-1:0]                        i_rdy_pre,
+    input logic [         NUM_BANKS-1:0]                        i_rdy_rd,
+    input logic [         NUM_BANKS-1:0]                        i_rdy_wr,
     input logic                                                 i_stalled
 );
 
@@ -75,6 +82,8 @@ module fv_sched_sva
   localparam int BANK_IDX_W = $clog2(NUM_BANKS);
   localparam int BA_USED_W = (BANK_IDX_W > BG_W) ? BANK_IDX_W - BG_W : BANK_IDX_W;
   localparam int ENTRY_W = $clog2(TAG_ENTRIES);
+  localparam int RQ_IDX_W = $clog2(RQ_DEPTH);
+  localparam int WQ_IDX_W = $clog2(WQ_DEPTH);
   localparam int GROUP_SHIFT = (BANK_IDX_W > BG_W) ? BANK_IDX_W - BG_W : BANK_IDX_W;
 
   // ==========================================================================
@@ -635,6 +644,98 @@ module fv_sched_sva
   end
 
   // ==========================================================================
+  // Offers to the oldest request
+  // ==========================================================================
+  // Once settled past the cap, the oldest request is offered within
+  // OFFER_BOUND cycles in which the ready bit of its next command is set,
+  // counted from the start of its phase, its last offer or the end of a hold
+  // by a piece in progress of another request in its bank group. Its
+  // granted commands and the commands it still needs never add up to more
+  // than a precharge, an activate and its bursts, so its phases never go
+  // back and it is served within that many grants.
+  localparam int OFFERS_MAX = 2 + BURSTS_MAX;
+  localparam int OFFER_W = $clog2(OFFER_BOUND + 2);
+
+  logic                old_need;
+  logic                old_offer;
+  logic                old_grant;
+  logic                old_piece;
+  logic [NBURST_W-1:0] old_left;
+  logic [    ID_W-1:0] old_entry;
+  logic [ OFFER_W-1:0] offer_wait_r;
+  logic [      ID_W:0] grants_r;
+  logic [    ID_W+1:0] owed;
+  logic                offer_ok;
+  logic                grants_ok;
+  logic                grant_seen_r;
+  logic [         1:0] old_phase_r;
+
+  always_comb begin
+    logic [BANK_IDX_W-1:0] row_bank;
+    row_bank  = BANK_IDX_W'({o_row.bg, o_row.ba[BA_USED_W-1:0]});
+    old_entry = old_wr ? old_id - ID_W'(RQ_DEPTH) : old_id;
+    old_left  = old_wr ? NBURST_W'(1) : i_rq_left[RQ_IDX_W'(old_id)];
+    unique case (old_phase)
+      2'd0: old_need = i_rdy_pre[old_bank];
+      2'd1: old_need = i_rdy_act[old_bank];
+      default: old_need = old_wr ? i_rdy_wr[old_bank] : i_rdy_rd[old_bank];
+    endcase
+    unique case (old_phase)
+      2'd0: old_offer = o_row_valid && o_row.cmd == CMD_PRE && row_bank == old_bank;
+      2'd1:
+      old_offer = o_row_valid && o_row.cmd == CMD_ACT && row_bank == old_bank
+                  && o_row.row == old_row;
+      default:
+      old_offer = o_col_valid
+                  && (old_wr ? (o_col.cmd == CMD_WR && i_wq_issue_idx == WQ_IDX_W'(old_entry))
+                             : (o_col.cmd == CMD_RD && i_rq_issue_idx == RQ_IDX_W'(old_entry)));
+    endcase
+    old_grant = old_offer && ((old_phase < 2'd2) ? i_row_grant : i_col_grant);
+    // A piece in progress of another request holds the column slot of its
+    // bank group and a precharge of its bank
+    old_piece = 1'b0;
+    for (int e = 0; e < RQ_DEPTH; e++) begin
+      if (i_rq_valid[e] && i_rq_started[e] && !(rq_oldest[e] && !old_wr)
+          && BG_W'(i_rq_bank[e] >> GROUP_SHIFT) == BG_W'(old_bank >> GROUP_SHIFT)
+          && (old_phase != 2'd0 || i_rq_bank[e] == old_bank)) begin
+        old_piece = 1'b1;
+      end
+    end
+    if (old_phase == 2'd1) begin
+      old_piece = 1'b0;
+    end
+    // Commands still needed by the phase, which the grants so far must leave room for
+    owed = (ID_W + 2)'(old_left) + ((old_phase == 2'd0) ? (ID_W + 2)'(2)
+                                   : (old_phase == 2'd1) ? (ID_W + 2)'(1) : '0);
+    offer_ok = 32'(offer_wait_r) <= OFFER_BOUND;
+    grants_ok = !(old_same && old_aged) || 32'(grants_r) + 32'(owed) <= OFFERS_MAX;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      offer_wait_r <= '0;
+      grants_r     <= '0;
+      grant_seen_r <= 1'b0;
+      old_phase_r  <= '0;
+    end else begin
+      old_phase_r <= old_phase;
+      if (!(old_same && old_aged) || old_offer || old_phase != old_phase_r || old_piece) begin
+        offer_wait_r <= '0;
+      end else if (32'(settle_r) >= SETTLE && old_need && offer_wait_r != '1) begin
+        offer_wait_r <= offer_wait_r + 1'b1;
+      end
+      // The scheduler's bank state is two cycles behind a row grant, so a
+      // grant is counted a cycle late, with the phase it leaves
+      grant_seen_r <= old_same && old_aged && old_grant;
+      if (!(old_same && old_aged)) begin
+        grants_r <= '0;
+      end else if (grant_seen_r && grants_r != '1) begin
+        grants_r <= grants_r + 1'b1;
+      end
+    end
+  end
+
+  // ==========================================================================
   // Covers
   // ==========================================================================
   logic rd_done_old;
@@ -691,6 +792,16 @@ module fv_sched_sva
   end
   ap_wr_track :
   assert property (@(posedge i_clk) !i_rst_n || wr_track_ok);
+  ap_settle :
+  assert property (@(posedge i_clk) !i_rst_n || 32'(settle_r) <= SETTLE);
+  if (CHECKS[4]) begin : g_offer
+    ap_offer :
+    assert property (@(posedge i_clk) !i_rst_n || offer_ok);
+  end
+  if (CHECKS[5]) begin : g_grants
+    ap_grants :
+    assert property (@(posedge i_clk) !i_rst_n || grants_ok);
+  end
 
   cp_read_old :
   cover property (@(posedge i_clk) i_rst_n && rd_done_old);
@@ -736,6 +847,13 @@ module fv_sched_sva
   assert property (@(posedge i_clk) disable iff (!i_rst_n) &rq_step_ok && &wq_step_ok);
   a_wr_track :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) wr_track_ok);
+
+  // the oldest aged request is offered soon after its command is ready, and
+  // is served within a precharge, an activate and its bursts
+  a_offer :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) offer_ok);
+  a_grants :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) grants_ok);
   a_wr_data :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) wr_data_ok);
 
