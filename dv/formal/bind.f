@@ -4,6 +4,10 @@
 dv/formal/fv_rob_sva.sv
 dv/formal/fv_refresh_sva.sv
 dv/formal/fv_sched_sva.sv
+dv/formal/fv_sched_timers_sva.sv
+dv/formal/fv_sched_refresh_sva.sv
 dv/formal/fv_bind_rob.sv
 dv/formal/fv_bind_refresh.sv
 dv/formal/fv_bind_sched.sv
+dv/formal/fv_bind_sched_timers.sv
+dv/formal/fv_bind_sched_refresh.sv
