@@ -646,13 +646,12 @@ module fv_sched_sva
   // ==========================================================================
   // Offers to the oldest request
   // ==========================================================================
-  // Once settled past the cap, the oldest request is offered within
-  // OFFER_BOUND cycles in which the ready bit of its next command is set,
-  // counted from the start of its phase, its last offer or the end of a hold
-  // by a piece in progress of another request in its bank group. Its
-  // granted commands and the commands it still needs never add up to more
-  // than a precharge, an activate and its bursts, so its phases never go
-  // back and it is served within that many grants.
+  // Once settled past the cap, the oldest request is offered by the time
+  // the ready bit of its next command has been set for OFFER_BOUND cycles
+  // running, unless a piece in progress of another request holds its bank
+  // group. Its granted commands and the commands it still needs never add
+  // up to more than a precharge, an activate and its bursts, so its phases
+  // never go back and it is served within that many grants.
   localparam int OFFERS_MAX = 2 + BURSTS_MAX;
   localparam int OFFER_W = $clog2(OFFER_BOUND + 2);
 
@@ -707,7 +706,7 @@ module fv_sched_sva
     // Commands still needed by the phase, which the grants so far must leave room for
     owed = (ID_W + 2)'(old_left) + ((old_phase == 2'd0) ? (ID_W + 2)'(2)
                                    : (old_phase == 2'd1) ? (ID_W + 2)'(1) : '0);
-    offer_ok = 32'(offer_wait_r) <= OFFER_BOUND;
+    offer_ok = 32'(offer_wait_r) <= OFFER_BOUND && (32'(settle_r) >= SETTLE || offer_wait_r == '0);
     grants_ok = !(old_same && old_aged) || 32'(grants_r) + 32'(owed) <= OFFERS_MAX;
   end
 
@@ -719,9 +718,9 @@ module fv_sched_sva
       old_phase_r  <= '0;
     end else begin
       old_phase_r <= old_phase;
-      if (!(old_same && old_aged) || old_offer || old_phase != old_phase_r || old_piece) begin
+      if (!(old_same && old_aged) || old_offer || old_phase != old_phase_r || old_piece || !old_need) begin
         offer_wait_r <= '0;
-      end else if (32'(settle_r) >= SETTLE && old_need && offer_wait_r != '1) begin
+      end else if (32'(settle_r) >= SETTLE && offer_wait_r != '1) begin
         offer_wait_r <= offer_wait_r + 1'b1;
       end
       // The scheduler's bank state is two cycles behind a row grant, so a
