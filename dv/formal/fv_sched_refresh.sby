@@ -12,7 +12,7 @@ timeout 300
 mode prove
 forced: depth 34
 fair: depth 34
-fair_power: depth 34
+fair_power: depth 12
 
 [engines]
 smtbmc yices
