@@ -10,7 +10,10 @@ FORMAL_RUNS  := fv_rob-bmc fv_rob-cover fv_rob-prove fv_rob-track_prove \
                 fv_refresh-prove_all_bank fv_refresh-prove_per_bank \
                 fv_refresh-power_all_bank fv_refresh-power_per_bank \
                 fv_refresh-cover \
-                fv_sched-prove_read fv_sched-prove_write fv_sched-prove_hold fv_sched-cover
+                fv_sched-prove_read fv_sched-prove_write fv_sched-prove_hold fv_sched-cover \
+                fv_sched-prove_offer fv_sched-prove_grants \
+                fv_sched_timers-prove fv_sched_timers-no_refresh \
+                fv_sched_refresh-forced fv_sched_refresh-fair fv_sched_refresh-fair_power
 
 .PHONY: formal formal-sva $(addprefix formal-,$(FORMAL_RUNS))
 
