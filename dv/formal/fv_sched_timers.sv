@@ -138,8 +138,7 @@ module fv_sched_timers
   fv_sched_timers_sva #(
       .NUM_BANKS(NUM_BANKS),
       .SINCE_W  (4),
-      .SLACK    (SLACK),
-      .RANK     (REFRESH)
+      .SLACK    (SLACK)
   ) u_check (
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),

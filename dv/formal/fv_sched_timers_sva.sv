@@ -7,8 +7,7 @@ module fv_sched_timers_sva
 #(
     parameter int NUM_BANKS = 16,
     parameter int SINCE_W   = 10,
-    parameter int SLACK     = 0,
-    parameter bit RANK      = 1'b1
+    parameter int SLACK     = 0
 ) (
     input logic                                         i_clk,
     input logic                                         i_rst_n,
@@ -44,18 +43,22 @@ module fv_sched_timers_sva
   // ==========================================================================
   // Bounds from the timing table
   // ==========================================================================
+  // Bank commands and rank-wide commands (all-bank, power, MRW) have bounds
+  // of their own, so a long rank span does not loosen the bank bounds.
   int rank_span;
+  int rank_act_span;
   int act_span;
   int pre_span;
   int rd_span;
   int wr_span;
+  int rank_bound;
+  int rank_act_bound;
   int act_bound;
   int pre_bound;
   int rd_bound;
   int wr_bound;
 
   always_comb begin
-    // Without refresh, power and MRW commands the rank spans drop out
     rank_span = max2(
       max2(
         tck(i_timing, T_RFCAB), tck(i_timing, T_XP)
@@ -63,18 +66,16 @@ module fv_sched_timers_sva
       max2(
         tck(i_timing, T_XSR), tck(i_timing, T_MRW))
     );
-    rank_span = RANK ? rank_span : 0;
+    rank_act_span = max2(rank_span, tck(i_timing, T_RPAB));
     pre_span = max2(tck(i_timing, T_RAS), max2(tck(i_timing, T_RTP), tck(i_timing, T_WR)));
     act_span = max2(tck(i_timing, T_RC), pre_span + tck(i_timing, T_RP));
     act_span = max2(act_span, max2(tck(i_timing, T_RRD), tck(i_timing, T_FAW)));
-    act_span = max2(act_span, RANK ? max2(tck(i_timing, T_RFCPB), tck(i_timing, T_RPAB)) : 0);
-    act_span = max2(act_span, rank_span);
-    pre_span = max2(pre_span, rank_span);
+    act_span = max2(act_span, tck(i_timing, T_RFCPB));
     rd_span = max2(tck(i_timing, T_RCD), max2(tck(i_timing, T_CCD_L), tck(i_timing, T_CCD_S)));
     wr_span = max2(rd_span, tck(i_timing, T_RTW));
     rd_span = max2(rd_span, max2(tck(i_timing, T_WTR_L), tck(i_timing, T_WTR_S)));
-    rd_span = max2(rd_span, rank_span);
-    wr_span = max2(wr_span, rank_span);
+    rank_bound = cycles(rank_span);
+    rank_act_bound = cycles(rank_act_span);
     act_bound = cycles(act_span);
     pre_bound = cycles(pre_span);
     rd_bound = cycles(rd_span);
@@ -84,18 +85,19 @@ module fv_sched_timers_sva
   // ==========================================================================
   // Commands that set each timer
   // ==========================================================================
-  // A rank-wide command (all-bank, power, MRW, reset) counts for every bank.
   logic [NUM_BANKS-1:0] act_cause;
   logic [NUM_BANKS-1:0] pre_cause;
   logic [NUM_BANKS-1:0] col_cause;
+  logic                 rank_cause;
   logic                 sleep_nxt;
   logic                 sleep_r;
 
   always_comb begin
-    act_cause = '0;
-    pre_cause = '0;
-    col_cause = '0;
-    sleep_nxt = sleep_r;
+    act_cause  = '0;
+    pre_cause  = '0;
+    col_cause  = '0;
+    rank_cause = 1'b0;
+    sleep_nxt  = sleep_r;
     for (int s = 0; s < 2; s++) begin
       if (i_issue_valid[s]) begin
         for (int b = 0; b < NUM_BANKS; b++) begin
@@ -115,11 +117,11 @@ module fv_sched_timers_sva
               act_cause[b] |= same && i_issue[s].ap;
             end
             default: begin
-              act_cause[b] = 1'b1;
-              pre_cause[b] = 1'b1;
-              col_cause[b] = 1'b1;
             end
           endcase
+        end
+        if (!(i_issue[s].cmd inside {CMD_ACT, CMD_PRE, CMD_RD, CMD_WR, CMD_REFPB})) begin
+          rank_cause = 1'b1;
         end
         if (i_issue[s].cmd inside {CMD_PDE, CMD_SRE}) begin
           sleep_nxt = 1'b1;
@@ -144,37 +146,43 @@ module fv_sched_timers_sva
   logic   [NUM_BANKS-1:0] pre_r;
   logic   [NUM_BANKS-1:0] rd_r;
   logic   [NUM_BANKS-1:0] wr_r;
+  since_t                 rank_since_r;
+  logic                   rank_cause_r;
   logic                   live_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      act_since_r <= '0;
-      pre_since_r <= '0;
-      col_since_r <= '0;
-      act_cause_r <= '1;
-      pre_cause_r <= '1;
-      col_cause_r <= '1;
-      act_r       <= '0;
-      pre_r       <= '0;
-      rd_r        <= '0;
-      wr_r        <= '0;
-      sleep_r     <= 1'b0;
-      live_r      <= 1'b0;
+      act_since_r  <= '0;
+      pre_since_r  <= '0;
+      col_since_r  <= '0;
+      act_cause_r  <= '1;
+      pre_cause_r  <= '1;
+      col_cause_r  <= '1;
+      act_r        <= '0;
+      pre_r        <= '0;
+      rd_r         <= '0;
+      wr_r         <= '0;
+      sleep_r      <= 1'b0;
+      live_r       <= 1'b0;
+      rank_since_r <= '0;
+      rank_cause_r <= 1'b1;
     end else begin
       for (int b = 0; b < NUM_BANKS; b++) begin
         act_since_r[b] <= act_cause[b] ? '0 : act_since_r[b] + since_t'(act_since_r[b] != '1);
         pre_since_r[b] <= pre_cause[b] ? '0 : pre_since_r[b] + since_t'(pre_since_r[b] != '1);
         col_since_r[b] <= col_cause[b] ? '0 : col_since_r[b] + since_t'(col_since_r[b] != '1);
       end
-      act_cause_r <= act_cause;
-      pre_cause_r <= pre_cause;
-      col_cause_r <= col_cause;
-      act_r       <= o_legal_act[1];
-      pre_r       <= o_legal_pre[1];
-      rd_r        <= o_legal_rd[1];
-      wr_r        <= o_legal_wr[1];
-      sleep_r     <= sleep_nxt;
-      live_r      <= 1'b1;
+      act_cause_r  <= act_cause;
+      pre_cause_r  <= pre_cause;
+      col_cause_r  <= col_cause;
+      act_r        <= o_legal_act[1];
+      pre_r        <= o_legal_pre[1];
+      rd_r         <= o_legal_rd[1];
+      wr_r         <= o_legal_wr[1];
+      sleep_r      <= sleep_nxt;
+      live_r       <= 1'b1;
+      rank_since_r <= rank_cause ? '0 : rank_since_r + since_t'(rank_since_r != '1);
+      rank_cause_r <= rank_cause;
     end
   end
 
@@ -182,7 +190,8 @@ module fv_sched_timers_sva
   // Checks
   // ==========================================================================
   // While the bank state allows a command, its ready bit (slot 1 legality)
-  // is set within its bound of the last cause and falls only after a cause.
+  // is set within its bound of the last bank cause and the last rank-wide
+  // command, and falls only after one of them.
   logic [NUM_BANKS-1:0] act_late;
   logic [NUM_BANKS-1:0] pre_late;
   logic [NUM_BANKS-1:0] rd_late;
@@ -191,14 +200,19 @@ module fv_sched_timers_sva
 
   always_comb begin
     for (int b = 0; b < NUM_BANKS; b++) begin
-      act_late[b] = !sleep_r && !o_open[b] && 32'(act_since_r[b]) >= act_bound && !o_legal_act[1][b];
-      pre_late[b] = !sleep_r && o_open[b] && 32'(pre_since_r[b]) >= pre_bound && !o_legal_pre[1][b];
-      rd_late[b] = !sleep_r && o_open[b] && 32'(col_since_r[b]) >= rd_bound && !o_legal_rd[1][b];
-      wr_late[b] = !sleep_r && o_open[b] && 32'(col_since_r[b]) >= wr_bound && !o_legal_wr[1][b];
-      drop_bad[b] = live_r && ((act_r[b] && !o_legal_act[1][b] && !act_cause_r[b] && !o_open[b])
-                               || (pre_r[b] && !o_legal_pre[1][b] && !pre_cause_r[b] && o_open[b])
-                               || (rd_r[b] && !o_legal_rd[1][b] && !col_cause_r[b] && o_open[b])
-                               || (wr_r[b] && !o_legal_wr[1][b] && !col_cause_r[b] && o_open[b]));
+      act_late[b] = !sleep_r && !o_open[b] && 32'(act_since_r[b]) >= act_bound
+                    && 32'(rank_since_r) >= rank_act_bound && !o_legal_act[1][b];
+      pre_late[b] = !sleep_r && o_open[b] && 32'(pre_since_r[b]) >= pre_bound
+                    && 32'(rank_since_r) >= rank_bound && !o_legal_pre[1][b];
+      rd_late[b] = !sleep_r && o_open[b] && 32'(col_since_r[b]) >= rd_bound
+                   && 32'(rank_since_r) >= rank_bound && !o_legal_rd[1][b];
+      wr_late[b] = !sleep_r && o_open[b] && 32'(col_since_r[b]) >= wr_bound
+                   && 32'(rank_since_r) >= rank_bound && !o_legal_wr[1][b];
+      drop_bad[b] = live_r && !rank_cause_r
+                    && ((act_r[b] && !o_legal_act[1][b] && !act_cause_r[b] && !o_open[b])
+                        || (pre_r[b] && !o_legal_pre[1][b] && !pre_cause_r[b] && o_open[b])
+                        || (rd_r[b] && !o_legal_rd[1][b] && !col_cause_r[b] && o_open[b])
+                        || (wr_r[b] && !o_legal_wr[1][b] && !col_cause_r[b] && o_open[b]));
     end
   end
 
