@@ -347,16 +347,36 @@ ends at the low watermark. A drain also starts when the read queue is empty,
 when a queued read waits on an older write to its row, or when a fenced job is
 waiting, and then runs until that condition has cleared, whatever the count.
 
+A drain issues its writes without read-write turnarounds. Only two kinds of
+read are issued during a drain: the remaining bursts of a piece in progress,
+and a read that a queued write must wait for because the read was accepted
+earlier and targets the write's row. Every other read waits for the drain to
+end, including one older than the age cap. A drain holds reads past the age
+cap back for at most the drain hold of 16 * WQ_DEPTH engine cycles (1,024 in
+the default build). These cycles are counted while a drain is on and a read
+past the age cap is queued, and the count restarts only when no queued read
+is past the age cap. Once the count reaches the drain hold, reads past the age
+cap are offered in a drain as outside it, ahead of the drain's writes, until
+no queued read is past the age cap. A watermark drain that meets a full
+queue of aged reads therefore issues its writes down to the low watermark
+without a turnaround if it does so within the drain hold. A drain fed with
+writes as fast as it issues them delays aged reads by the drain hold at most.
+
 A bank that the refresh manager forces, or that holds a read or write older
-than the age cap for another row, completes only the piece in progress. Every other
-column command to that bank is held until it has been precharged. Where
+than the age cap for another row, completes only the piece in progress. Every
+other column command to that bank is held until it has been precharged. Where
 several aged requests wait for different rows of one bank, the oldest is
-served first. A request older than the age cap is offered whatever the drain
-state, and an aged read is served ahead of the writes of a drain. With the
-read queue full and a short age cap, a watermark drain can therefore issue
-only a few writes at a time. A read piece is issued with auto-precharge on its last burst unless
-another queued read or write hits the same row. A piece in progress is never
-held by a drain.
+served first. During a drain that holds reads back, the reads that it holds
+take no part in this rule. A write older than the age cap is offered whether
+or not a drain is on. A read piece is issued with auto-precharge
+on its last burst unless another queued read or write hits the same row. A
+piece in progress is never held by a drain.
+
+With no refresh command, forced bank or power state acting on the channel, a
+read or write is issued (the last burst of a read piece) within SCHED_AGE +
+4,096 + 16 * WQ_DEPTH engine cycles of its acceptance. The last term is the
+drain hold, and the 4,096 cycles cover the service of the requests accepted
+ahead of it once it is past the age cap.
 
 7.3 Timing parameters
 ---------------------
