@@ -352,7 +352,7 @@ read are issued during a drain: the remaining bursts of a piece in progress,
 and a read that a queued write must wait for because the read was accepted
 earlier and targets the write's row. Every other read waits for the drain to
 end, including one older than the age cap. A drain holds reads past the age
-cap back for at most the drain hold of 16 * WQ_DEPTH engine cycles (1,024 in
+cap back for at most the drain hold of 8 * WQ_DEPTH engine cycles (512 in
 the default build). These cycles are counted while a drain is on and a read
 past the age cap is queued, and the count restarts only when no queued read
 is past the age cap. Once the count reaches the drain hold, reads past the age
@@ -374,7 +374,7 @@ piece in progress is never held by a drain.
 
 With no refresh command, forced bank or power state acting on the channel, a
 read or write is issued (the last burst of a read piece) within SCHED_AGE +
-4,096 + 16 * WQ_DEPTH engine cycles of its acceptance. The last term is the
+4,096 + 8 * WQ_DEPTH engine cycles of its acceptance. The last term is the
 drain hold, and the 4,096 cycles cover the service of the requests accepted
 ahead of it once it is past the age cap.
 
