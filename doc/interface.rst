@@ -369,10 +369,10 @@ several aged requests wait for different rows of one bank, the oldest is
 served first. During a drain that holds reads back, the reads that it holds
 take no part in this rule, except the oldest request of the channel when that
 is a read. Its bank keeps the rule for it, and a row that it hits is not
-closed, so the drain's writes to that bank can wait for the drain hold. A write older than the age cap is offered whether
-or not a drain is on. A read piece is issued with auto-precharge
-on its last burst unless another queued read or write hits the same row. A
-piece in progress is never held by a drain.
+closed, so the drain's writes to that bank can wait for the drain hold. A
+write older than the age cap is offered whether or not a drain is on. A read
+piece is issued with auto-precharge on its last burst unless another queued
+read or write hits the same row. A piece in progress is never held by a drain.
 
 With no refresh command, forced bank or power state acting on the channel, a
 read or write is issued (the last burst of a read piece) within SCHED_AGE +
