@@ -367,12 +367,14 @@ than the age cap for another row, completes only the piece in progress. Every
 other column command to that bank is held until it has been precharged. Where
 several aged requests wait for different rows of one bank, the oldest is
 served first. During a drain that holds reads back, the reads that it holds
-take no part in this rule, except the oldest request of the channel when that
-is a read. Its bank keeps the rule for it, and a row that it hits is not
-closed, so the drain's writes to that bank can wait for the drain hold. A
-write older than the age cap is offered whether or not a drain is on. A read
-piece is issued with auto-precharge on its last burst unless another queued
-read or write hits the same row. A piece in progress is never held by a drain.
+take no part in this rule, except in a bank that also holds a read that a
+write waits for, and in the bank of the oldest request of the channel when
+that is a read. There the rule applies as outside a drain, and a row that the
+oldest request hits is not closed, so the drain's writes to such a bank can
+wait for the drain hold. A write older than the age cap is offered whether or
+not a drain is on. A read piece is issued with auto-precharge on its last
+burst unless another queued read or write hits the same row. A piece in
+progress is never held by a drain.
 
 With no refresh command, forced bank or power state acting on the channel, a
 read or write is issued (the last burst of a read piece) within SCHED_AGE +
