@@ -308,7 +308,8 @@ module fv_sched_sva
     wq_count_ok = (wq_sum == i_wq_count);
 
     // A withheld bank is open, and its oldest request is aged and needs
-    // another row
+    // another row. A drain that holds reads back leaves them out of the bank
+    // holds, so the oldest write may then be the one withheld for.
     for (int b = 0; b < NUM_BANKS; b++) begin
       logic        rd_any;
       logic        wr_any;
@@ -342,8 +343,9 @@ module fv_sched_sva
       end
       conflict_ok[b] = !i_conflict[b]
                        || (i_open[b]
-                           && ((wr_any && (!rd_any || wr_first_age >= rd_first_age)) ? wr_miss
-                                                                                    : rd_any && rd_miss));
+                           && (((wr_any && (!rd_any || wr_first_age >= rd_first_age)) ? wr_miss
+                                                                                     : rd_any && rd_miss)
+                               || (wr_any && wr_miss)));
     end
 
     // The tracked piece is queued, with the age the checker counts. Both

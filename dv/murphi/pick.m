@@ -22,7 +22,8 @@ const
   TIMER_MAX   : 8;
 
   AGE_CAP     : 3;
-  HEAD_BOUND  : 20;
+  DRAIN_HOLD  : 4;
+  HEAD_BOUND  : 24;
   FORCE_BOUND : 8;
 
   -- Fixed rules are true. Each false value reproduces one counterexample.
@@ -83,6 +84,7 @@ var
   t_ccd_s    : timer_t;
   drain      : boolean;
   cause      : cause_t;
+  drain_wait : 0..DRAIN_HOLD;
 
   -- stage 1 tables and stage 2 masks
   cand_col   : array [group_t] of col_cand_t;
@@ -193,6 +195,14 @@ begin
   return false;
 end;
 
+-- a read held back by the drain; only the oldest request can be aged here,
+-- and it keeps its bank hold and its open row as in the scheduler
+function drain_holds(i: id_t): boolean;
+begin
+  return drain & drain_wait < DRAIN_HOLD & queue[i].kind = K_RD
+       & !younger_write_waits(i) & !in_progress(i);
+end;
+
 -- an aged request waits on bank b for another row
 function bank_hold(b: bank_t): boolean;
 begin
@@ -253,7 +263,8 @@ begin
 
   if queue[i].kind = K_RD then
     return !older_same_row(i, K_WR)
-         & (!drain | younger_write_waits(i) | (AGED_READS & aged(i))
+         & (!drain | younger_write_waits(i)
+            | (AGED_READS & aged(i) & drain_wait = DRAIN_HOLD)
             | (PIECE_ENDS & in_progress(i)));
   else
     return !older_same_row(i, K_RD) & !older_same_row(i, K_WR)
@@ -270,7 +281,9 @@ begin
   if aged(i) then return true; endif;
   for j: id_t do
     if queue[j].valid then
-      if row_hit(j) & queue[j].bank = b then return false; endif;
+      if row_hit(j) & queue[j].bank = b & (!drain_holds(j) | queue[j].rank = 0) then
+        return false;
+      endif;
     endif;
   endfor;
   return true;
@@ -619,6 +632,13 @@ begin
     force_age := 0;
   endif;
 
+  -- drain hold: drain cycles with an aged read queued
+  if !exists i: id_t do aged(i) & queue[i].kind = K_RD endexists then
+    drain_wait := 0;
+  elsif drain & drain_wait < DRAIN_HOLD then
+    drain_wait := drain_wait + 1;
+  endif;
+
   update_drain();
 
   for gg: group_t do
@@ -687,6 +707,7 @@ begin
   endfor;
   t_ccd_s := 0;
   drain := false;
+  drain_wait := 0;
   last_id := QUEUE_DEPTH;
   last_grp := NUM_GROUPS;
   since_col := T_CCD_L;

@@ -103,6 +103,9 @@ module evn_sched
   logic [ NUM_BANKS-1:0]                 rq_hit_ready;
   logic [ NUM_BANKS-1:0][     AGE_W-1:0] rq_first_age;
   logic [ NUM_BANKS-1:0]                 rq_first_hit;
+  logic [ NUM_BANKS-1:0]                 rq_bank_blocking;
+  logic [ NUM_BANKS-1:0]                 rq_oldest_bank;
+  logic [     AGE_W-1:0]                 rq_oldest_age;
 
   logic                                  wq_credit;
   logic [WQ_COUNT_W-1:0]                 wq_count;
@@ -120,6 +123,7 @@ module evn_sched
   logic [ NUM_BANKS-1:0]                 wq_hit_ready;
   logic [ NUM_BANKS-1:0][     AGE_W-1:0] wq_first_age;
   logic [ NUM_BANKS-1:0]                 wq_first_hit;
+  logic [     AGE_W-1:0]                 wq_oldest_age;
 
   // First-stage candidates
   logic [           3:0]                 rd_col_valid;
@@ -168,6 +172,7 @@ module evn_sched
   // is formed from the next queue counts, so it matches the count in the cycle
   // it is used.
   logic drain_r;
+  logic drain_nxt;
   logic high_r;
   logic high_nxt;
   logic read_waits;
@@ -182,13 +187,52 @@ module evn_sched
       high_r  <= 1'b0;
       drain_r <= 1'b0;
     end else begin
-      high_r <= high_nxt;
-      drain_r <= (wq_count_nxt != '0)
-                 && (high_nxt || (rq_count_nxt == '0) || read_waits || i_fence_wait);
+      high_r  <= high_nxt;
+      drain_r <= drain_nxt;
     end
   end
 
+  assign drain_nxt = (wq_count_nxt != '0)
+                     && (high_nxt || (rq_count_nxt == '0) || read_waits || i_fence_wait);
+
   assign o_drain = drain_r;
+
+  // ==========================================================================
+  // Drain hold
+  // ==========================================================================
+  // Reads past the age cap wait for a drain until it has run HOLD_CYCLES
+  // cycles with one of them queued. The count restarts only once no queued
+  // read is past the cap, so back-to-back drains cannot hold a read longer.
+  localparam int HOLD_CYCLES = 8 * WQ_DEPTH;
+  localparam int HOLD_W = $clog2(HOLD_CYCLES + 1);
+
+  logic [HOLD_W-1:0] drain_count_r;
+  logic              drain_spent_r;
+  logic              drain_spent_nxt;
+  logic              rd_aged;
+  logic              reads_held;
+  logic              reads_held_nxt;
+
+  assign rd_aged = |(rq_over_miss | rq_over_hit);
+  assign reads_held = drain_r && !drain_spent_r;
+  assign drain_spent_nxt = rd_aged
+                           && (drain_spent_r
+                               || (reads_held && (drain_count_r == HOLD_W'(HOLD_CYCLES - 1))));
+  assign reads_held_nxt = drain_nxt && !drain_spent_nxt;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      drain_count_r <= '0;
+      drain_spent_r <= 1'b0;
+    end else begin
+      drain_spent_r <= drain_spent_nxt;
+      if (!rd_aged) begin
+        drain_count_r <= '0;
+      end else if (reads_held) begin
+        drain_count_r <= drain_count_r + 1'b1;
+      end
+    end
+  end
 
   // ==========================================================================
   // First-stage bank controls
@@ -200,6 +244,7 @@ module evn_sched
   logic [ NUM_BANKS-1:0] hit_ready_r;
   logic [ NUM_BANKS-1:0] keep_open_r;
   logic [ NUM_BANKS-1:0] busy_r;
+  logic [ NUM_BANKS-1:0] oldest_hit_r;
   logic [ NUM_BANKS-1:0] withhold;
   logic [ NUM_BANKS-1:0] rowable;
 
@@ -221,6 +266,10 @@ module evn_sched
   logic [ NUM_BANKS-1:0] rd_head_ok;
   logic [ NUM_BANKS-1:0] wr_head_ok;
   logic [ NUM_BANKS-1:0] head_miss;
+  logic [ NUM_BANKS-1:0] rd_seen;
+  logic [ NUM_BANKS-1:0] rd_seen_r;
+  logic [ NUM_BANKS-1:0] seen_flip;
+  logic [ NUM_BANKS-1:0] rd_oldest;
   logic [BANK_IDX_W-1:0] col_bank;
 
   assign col_bank = BANK_IDX_W'({o_col.bg, o_col.ba[BA_USED_W-1:0]});
@@ -232,6 +281,17 @@ module evn_sched
     end
   end
 
+  // Reads held back by a drain take no part in the bank holds, or a held read
+  // at the head would stop the drain's writes to its bank. Two kinds of bank
+  // keep their reads in: one with a read that holds back a write, and the
+  // bank of the channel's oldest request when that is a read, so that request
+  // still moves only forward to its issue. The holds are registered, so they
+  // follow the drain state of the next cycle, the one the eligibility uses.
+  assign rd_oldest = rq_oldest_bank
+                     & {NUM_BANKS{(wq_count == '0) || (rq_oldest_age > wq_oldest_age)}};
+  assign rd_seen = {NUM_BANKS{!reads_held_nxt}} | rq_bank_blocking | rd_oldest;
+  assign seen_flip = rd_seen ^ rd_seen_r;
+
   // Ties are a read and a write pushed in one cycle, and the write is older
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -240,14 +300,18 @@ module evn_sched
       rd_head_r   <= '0;
       wr_head_r   <= '0;
       left_r      <= '0;
+      rd_seen_r   <= '1;
     end else begin
-      aged_r      <= rq_over_miss | rq_over_hit | wq_over_miss | wq_over_hit;
-      aged_miss_r <= rq_over_miss | wq_over_miss;
+      aged_r      <= ((rq_over_miss | rq_over_hit) & rd_seen) | wq_over_miss | wq_over_hit;
+      aged_miss_r <= (rq_over_miss & rd_seen) | wq_over_miss;
       for (int b = 0; b < NUM_BANKS; b++) begin
-        rd_head_r[b] <= rq_pending[b] && (!wq_pending[b] || (rq_first_age[b] > wq_first_age[b]));
-        wr_head_r[b] <= wq_pending[b] && (!rq_pending[b] || (wq_first_age[b] >= rq_first_age[b]));
+        rd_head_r[b] <= rq_pending[b] && rd_seen[b]
+                        && (!wq_pending[b] || (rq_first_age[b] > wq_first_age[b]));
+        wr_head_r[b] <= wq_pending[b]
+                        && (!(rq_pending[b] && rd_seen[b]) || (wq_first_age[b] >= rq_first_age[b]));
       end
-      left_r <= left;
+      left_r    <= left;
+      rd_seen_r <= rd_seen;
     end
   end
 
@@ -258,18 +322,23 @@ module evn_sched
                       | (wr_head_ok & wq_pending & ~wq_first_hit);
 
   // Raised once the head is an aged miss, and held until the bank closes. The
-  // head cannot change before then, as only the head may precharge.
+  // head cannot change before then, as only the head may precharge, unless
+  // a drain starts or stops holding reads. The bit is then dropped for a
+  // cycle and raised again from the new head.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      conflict_r  <= '0;
-      hit_ready_r <= '0;
-      keep_open_r <= '0;
-      busy_r      <= '0;
+      conflict_r   <= '0;
+      hit_ready_r  <= '0;
+      keep_open_r  <= '0;
+      busy_r       <= '0;
+      oldest_hit_r <= '0;
     end else begin
-      conflict_r <= open_nxt & (conflict_r | (open & (rq_over_miss | wq_over_miss) & head_miss));
+      conflict_r <= open_nxt & ~seen_flip
+                    & (conflict_r | (open & ((rq_over_miss & rd_seen_r) | wq_over_miss) & head_miss));
       hit_ready_r <= rq_hit_ready | wq_hit_ready;
       keep_open_r <= rq_hit_two | wq_hit_two | (rq_hit_one & wq_hit_one);
       busy_r <= rq_busy;
+      oldest_hit_r <= rd_oldest & rq_first_hit;
     end
   end
 
@@ -280,8 +349,9 @@ module evn_sched
 
   // Busy is taken a cycle late for timing. The second stage masks a precharge
   // to the bank of either of the last two column grants to cover it. A forced
-  // bank is left to the refresh manager, which issues its precharge.
-  assign rowable = (open & ~busy_r & ~hit_ready_r & ~i_bank_force & i_rdy_pre)
+  // bank is left to the refresh manager, which issues its precharge. The row
+  // of the channel's oldest request stays open while a drain holds it back.
+  assign rowable = (open & ~busy_r & ~hit_ready_r & ~oldest_hit_r & ~i_bank_force & i_rdy_pre)
                    | (~open & i_rdy_act & ~i_act_block);
 
   // ==========================================================================
@@ -292,69 +362,73 @@ module evn_sched
       .DEPTH    (RQ_DEPTH),
       .WQ_DEPTH (WQ_DEPTH)
   ) u_rdq (
-      .i_clk         (i_clk),
-      .i_rst_n       (i_rst_n),
-      .i_age_cap     (i_cfg.age_cap),
-      .i_drain       (drain_r),
-      .i_push        (i_rd_valid),
-      .i_piece       (i_rd),
-      .o_credit      (rq_credit),
-      .o_count       (rq_count),
-      .o_count_nxt   (rq_count_nxt),
-      .i_open_nxt    (open_nxt),
-      .i_row_nxt     (row_nxt),
-      .i_act_valid   (act_valid),
-      .i_act_bank    (act_bank),
-      .i_act_row     (act_row),
-      .i_close       (close),
-      .i_wq_valid    (wq_valid),
-      .i_wq_bank     (wq_bank),
-      .i_wq_row      (wq_row),
-      .i_wq_push     (i_wr_valid),
-      .i_wq_push_idx (wq_push_idx),
-      .i_wq_push_bank(wq_push_bank),
-      .i_wq_push_row (i_wr.row),
-      .i_wq_issue    (wr_issue),
-      .i_wq_issue_idx(wr_read_idx),
-      .i_blocking    (rq_blocking),
-      .i_withhold    (withhold),
-      .i_rowable     (rowable),
-      .i_hold        (hold),
-      .i_head_ok     (rd_head_ok),
-      .o_col_valid   (rd_col_valid),
-      .o_col_idx     (rd_col_idx),
-      .o_col_bank    (rd_col_bank),
-      .o_col_col     (rd_col_col),
-      .o_col_tag     (rd_col_tag),
-      .o_col_left    (rd_col_left),
-      .o_col_started (rd_col_started),
-      .o_col_age     (rd_col_age),
-      .o_col_over    (rd_col_over),
-      .o_row_valid   (rd_row_valid),
-      .o_row_bank    (rd_row_bank),
-      .o_row_row     (rd_row_row),
-      .o_row_age     (rd_row_age),
-      .i_issue       (rd_issue),
-      .i_issue_idx   (rd_issue_idx),
-      .i_issue_last  (rd_issue_last),
-      .i_issue_col   (rd_issue_col),
-      .i_issue_tag   (rd_issue_tag),
-      .i_issue_left  (rd_issue_left),
-      .o_valid       (rq_valid),
-      .o_started     (rq_started),
-      .o_bank        (rq_bank),
-      .o_row         (rq_row),
-      .o_waiting     (rq_waiting),
-      .o_age         (rq_age),
-      .o_pending     (rq_pending),
-      .o_busy        (rq_busy),
-      .o_hit_one     (rq_hit_one),
-      .o_hit_two     (rq_hit_two),
-      .o_over_miss   (rq_over_miss),
-      .o_over_hit    (rq_over_hit),
-      .o_hit_ready   (rq_hit_ready),
-      .o_first_age   (rq_first_age),
-      .o_first_hit   (rq_first_hit)
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_age_cap      (i_cfg.age_cap),
+      .i_drain        (drain_r),
+      .i_aged_go      (drain_spent_r),
+      .i_push         (i_rd_valid),
+      .i_piece        (i_rd),
+      .o_credit       (rq_credit),
+      .o_count        (rq_count),
+      .o_count_nxt    (rq_count_nxt),
+      .i_open_nxt     (open_nxt),
+      .i_row_nxt      (row_nxt),
+      .i_act_valid    (act_valid),
+      .i_act_bank     (act_bank),
+      .i_act_row      (act_row),
+      .i_close        (close),
+      .i_wq_valid     (wq_valid),
+      .i_wq_bank      (wq_bank),
+      .i_wq_row       (wq_row),
+      .i_wq_push      (i_wr_valid),
+      .i_wq_push_idx  (wq_push_idx),
+      .i_wq_push_bank (wq_push_bank),
+      .i_wq_push_row  (i_wr.row),
+      .i_wq_issue     (wr_issue),
+      .i_wq_issue_idx (wr_read_idx),
+      .i_blocking     (rq_blocking),
+      .i_withhold     (withhold),
+      .i_rowable      (rowable),
+      .i_hold         (hold),
+      .i_head_ok      (rd_head_ok),
+      .o_col_valid    (rd_col_valid),
+      .o_col_idx      (rd_col_idx),
+      .o_col_bank     (rd_col_bank),
+      .o_col_col      (rd_col_col),
+      .o_col_tag      (rd_col_tag),
+      .o_col_left     (rd_col_left),
+      .o_col_started  (rd_col_started),
+      .o_col_age      (rd_col_age),
+      .o_col_over     (rd_col_over),
+      .o_row_valid    (rd_row_valid),
+      .o_row_bank     (rd_row_bank),
+      .o_row_row      (rd_row_row),
+      .o_row_age      (rd_row_age),
+      .i_issue        (rd_issue),
+      .i_issue_idx    (rd_issue_idx),
+      .i_issue_last   (rd_issue_last),
+      .i_issue_col    (rd_issue_col),
+      .i_issue_tag    (rd_issue_tag),
+      .i_issue_left   (rd_issue_left),
+      .o_valid        (rq_valid),
+      .o_started      (rq_started),
+      .o_bank         (rq_bank),
+      .o_row          (rq_row),
+      .o_waiting      (rq_waiting),
+      .o_age          (rq_age),
+      .o_pending      (rq_pending),
+      .o_busy         (rq_busy),
+      .o_hit_one      (rq_hit_one),
+      .o_hit_two      (rq_hit_two),
+      .o_over_miss    (rq_over_miss),
+      .o_over_hit     (rq_over_hit),
+      .o_hit_ready    (rq_hit_ready),
+      .o_first_age    (rq_first_age),
+      .o_first_hit    (rq_first_hit),
+      .o_bank_blocking(rq_bank_blocking),
+      .o_oldest_bank  (rq_oldest_bank),
+      .o_oldest_age   (rq_oldest_age)
   );
 
   // ==========================================================================
@@ -418,7 +492,8 @@ module evn_sched
       .o_over_hit     (wq_over_hit),
       .o_hit_ready    (wq_hit_ready),
       .o_first_age    (wq_first_age),
-      .o_first_hit    (wq_first_hit)
+      .o_first_hit    (wq_first_hit),
+      .o_oldest_age   (wq_oldest_age)
   );
 
   // ==========================================================================
@@ -596,8 +671,18 @@ module evn_sched
   // an older request past the cap for another row. Requests that crossed the
   // cap in the last few cycles are left to the pipeline.
   localparam int CROSS_SLACK = 4;
-  logic aged_passed;
-  int   col_age_sel;
+  logic                 aged_passed;
+  int                   col_age_sel;
+  logic [CROSS_SLACK:0] held_hist_r;
+
+  // Reads held by a drain, and for the pipeline's cycles after it
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      held_hist_r <= '0;
+    end else begin
+      held_hist_r <= {held_hist_r[CROSS_SLACK-1:0], reads_held};
+    end
+  end
 
   always_comb begin
     aged_passed = 1'b0;
@@ -605,7 +690,8 @@ module evn_sched
                                         : int'(u_rdq.age_r[rd_issue_idx]);
     if (o_col_valid && !(o_col.cmd == CMD_RD && rq_started[rd_issue_idx])) begin
       for (int r = 0; r < RQ_DEPTH; r++) begin
-        if (rq_valid[r] && (rq_bank[r] == col_bank) && (rq_row[r] != u_bank.row_r[col_bank])
+        if (rq_valid[r] && !(reads_held || |held_hist_r)
+            && (rq_bank[r] == col_bank) && (rq_row[r] != u_bank.row_r[col_bank])
             && (int'(rq_age[r]) > int'(i_cfg.age_cap) + CROSS_SLACK)
             && (int'(rq_age[r]) > col_age_sel)) begin
           aged_passed = 1'b1;

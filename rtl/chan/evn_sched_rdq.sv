@@ -19,6 +19,7 @@ module evn_sched_rdq
     input logic             i_rst_n,
     input logic [AGE_W-1:0] i_age_cap,
     input logic             i_drain,
+    input logic             i_aged_go,
 
     // Push and credit
     input  logic                    i_push,
@@ -95,7 +96,10 @@ module evn_sched_rdq
     output logic [NUM_BANKS-1:0]            o_over_hit,
     output logic [NUM_BANKS-1:0]            o_hit_ready,
     output logic [NUM_BANKS-1:0][AGE_W-1:0] o_first_age,
-    output logic [NUM_BANKS-1:0]            o_first_hit
+    output logic [NUM_BANKS-1:0]            o_first_hit,
+    output logic [NUM_BANKS-1:0]            o_bank_blocking,
+    output logic [NUM_BANKS-1:0]            o_oldest_bank,
+    output logic [    AGE_W-1:0]            o_oldest_age
 );
 
   // ==========================================================================
@@ -276,14 +280,32 @@ module evn_sched_rdq
       .o_head      (head)
   );
 
+  // Oldest read of the channel
+  logic [DEPTH-1:0][DEPTH-1:0] any_pair;
+  logic [DEPTH-1:0]            oldest;
+
+  assign any_pair = '1;
+
+  evn_sched_oldest #(
+      .DEPTH(DEPTH)
+  ) u_oldest (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_cand (valid_r),
+      .i_elder(elder),
+      .i_same (any_pair),
+      .o_win  (oldest)
+  );
+
   // ==========================================================================
   // Eligibility
   // ==========================================================================
-  // Outside a drain every read may go. During a drain only pieces in progress,
-  // reads past the age cap and reads that hold back a write may go. A held
-  // bank starts a piece, precharges or activates only for its head. A piece
-  // in progress is the only column candidate of its bank group, since the
-  // second stage holds writes until it ends.
+  // Outside a drain every read may go. During a drain only pieces in progress
+  // and reads that hold back a write may go, and reads past the age cap once
+  // the drain hold is spent. A held bank starts a piece, precharges or
+  // activates only for its head. A piece in progress is the only column
+  // candidate of its bank group, since the second stage holds writes until it
+  // ends.
   logic [DEPTH-1:0] eligible;
   logic [DEPTH-1:0] col_ok;
   logic [DEPTH-1:0] col_cand;
@@ -300,7 +322,7 @@ module evn_sched_rdq
     for (int e = 0; e < DEPTH; e++) begin
       o_waiting[e] = |dep_r[e];
       eligible[e]  = valid_r[e] && !o_waiting[e]
-                     && (!i_drain || over_r[e] || i_blocking[e] || started_r[e]);
+                     && (!i_drain || (over_r[e] && i_aged_go) || i_blocking[e] || started_r[e]);
       col_ok[e] = eligible[e] && hit_r[e]
                   && ((!i_withhold[bank_r[e]] && (!i_hold[bank_r[e]] || head[e])) || started_r[e]);
       row_ok[e] = eligible[e] && !hit_r[e] && i_rowable[bank_r[e]]
@@ -340,6 +362,7 @@ module evn_sched_rdq
   // ==========================================================================
   // Candidate registers
   // ==========================================================================
+
   logic [3:0]                 col_valid_nxt;
   logic [3:0][     IDX_W-1:0] col_idx_nxt;
   logic [3:0][BANK_IDX_W-1:0] col_bank_nxt;
@@ -434,19 +457,28 @@ module evn_sched_rdq
       for (int e = 0; e < DEPTH; e++) begin
         in_bank[b][e] = valid_r[e] && (bank_r[e] == BANK_IDX_W'(b));
       end
-      bank_hits[b]   = in_bank[b] & hit_r;
-      o_pending[b]   = |in_bank[b];
-      o_busy[b]      = |(in_bank[b] & started_r);
-      o_over_miss[b] = |(in_bank[b] & over_r & ~hit_r);
-      o_over_hit[b]  = |(bank_hits[b] & over_r);
-      o_hit_ready[b] = |(in_bank[b] & col_ok);
-      o_hit_one[b]   = |bank_hits[b];
-      o_hit_two[b]   = |(bank_hits[b] & (bank_hits[b] - 1'b1));
-      o_first_hit[b] = |(bank_hits[b] & first);
-      o_first_age[b] = '0;
+      bank_hits[b]       = in_bank[b] & hit_r;
+      o_pending[b]       = |in_bank[b];
+      o_busy[b]          = |(in_bank[b] & started_r);
+      o_over_miss[b]     = |(in_bank[b] & over_r & ~hit_r);
+      o_over_hit[b]      = |(bank_hits[b] & over_r);
+      o_hit_ready[b]     = |(in_bank[b] & col_ok);
+      o_hit_one[b]       = |bank_hits[b];
+      o_hit_two[b]       = |(bank_hits[b] & (bank_hits[b] - 1'b1));
+      o_first_hit[b]     = |(bank_hits[b] & first);
+      o_bank_blocking[b] = |(in_bank[b] & i_blocking);
+      o_oldest_bank[b]   = |(in_bank[b] & oldest);
+      o_first_age[b]     = '0;
       for (int e = 0; e < DEPTH; e++) begin
         o_first_age[b] |= (in_bank[b][e] && first[e]) ? age_r[e] : '0;
       end
+    end
+  end
+
+  always_comb begin
+    o_oldest_age = '0;
+    for (int e = 0; e < DEPTH; e++) begin
+      o_oldest_age |= oldest[e] ? age_r[e] : '0;
     end
   end
 

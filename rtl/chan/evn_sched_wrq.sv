@@ -87,7 +87,8 @@ module evn_sched_wrq
     output logic [NUM_BANKS-1:0]            o_over_hit,
     output logic [NUM_BANKS-1:0]            o_hit_ready,
     output logic [NUM_BANKS-1:0][AGE_W-1:0] o_first_age,
-    output logic [NUM_BANKS-1:0]            o_first_hit
+    output logic [NUM_BANKS-1:0]            o_first_hit,
+    output logic [    AGE_W-1:0]            o_oldest_age
 );
 
   // ==========================================================================
@@ -420,6 +421,30 @@ module evn_sched_wrq
       for (int e = 0; e < DEPTH; e++) begin
         o_first_age[b] |= (in_bank[b][e] && first[e]) ? age_r[e] : '0;
       end
+    end
+  end
+
+  // Oldest write of the channel
+  logic [DEPTH-1:0][DEPTH-1:0] any_pair;
+  logic [DEPTH-1:0]            oldest;
+
+  assign any_pair = '1;
+
+  evn_sched_oldest #(
+      .DEPTH(DEPTH)
+  ) u_oldest (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_cand (valid_r),
+      .i_elder(elder),
+      .i_same (any_pair),
+      .o_win  (oldest)
+  );
+
+  always_comb begin
+    o_oldest_age = '0;
+    for (int e = 0; e < DEPTH; e++) begin
+      o_oldest_age |= oldest[e] ? age_r[e] : '0;
     end
   end
 

@@ -19,6 +19,7 @@ module tb_sched #(
   localparam int AGE_SLACK = 4;
   localparam int STABLE_CYCLES = 4;
   localparam int ALL_REF_BOUND = 400;
+  localparam int DRAIN_HOLD = 8 * WQ_DEPTH;
   localparam int MAX_ERRORS = 20;
 
   // Device timing in tCK, the reset values of the timing table
@@ -290,6 +291,12 @@ module tb_sched #(
   int                             drain_ends         [              $];
   int                             drain_end_counts   [              $];
   int                             drain_starts;
+  int                             hold_count;
+  int                             hold_count_late;
+  int                             held_since;
+  int                             drain_reads;
+  int                             drain_aged_reads;
+  int                             drain_rd_bursts;
   bit                             tb_rd_pend_q       [      MAX_BANKS];
   bit                             tb_wr_pend_q       [      MAX_BANKS];
   bit                             tb_busy_q          [      MAX_BANKS];
@@ -707,8 +714,9 @@ module tb_sched #(
     end
     foreach (pending[i]) begin
       if (!reqs[pending[i]].write && reqs[pending[i]].bank == bank && reqs[pending[i]].row != row_index
-          && reqs[pending[i]].order < reqs[id].order
-          && cyc - reqs[pending[i]].accepted > int'(cfg.age_cap) + AGE_SLACK) begin
+          && reqs[pending[i]].order < reqs[id].order && !drain_holds(
+              pending[i]
+          ) && cyc - reqs[pending[i]].accepted > int'(cfg.age_cap) + AGE_SLACK) begin
         message = $sformatf(
             "bank %0d starts row %0d request %0d (%0d cycles old) while read %0d for row %0d is %0d cycles old (age cap %0d)",
             bank,
@@ -729,6 +737,26 @@ module tb_sched #(
         end
         break;
       end
+    end
+  endtask
+
+  // A drain starts no read piece that holds back no write while the drain
+  // hold lasts, aged or not. A drain that has just started may still take a
+  // piece picked before it.
+  task automatic check_drain_read(int id);
+    if (!drain) return;
+    drain_reads++;
+    if (cyc - reqs[id].accepted > int'(cfg.age_cap)) drain_aged_reads++;
+    if (drain_run >= STABLE_CYCLES && hold_count < DRAIN_HOLD - AGE_SLACK && !holds_back_write(
+            id
+        )) begin
+      fail($sformatf(
+           "read piece %0d (%0d cycles old) started in a drain %0d cycles into the drain hold of %0d",
+           id,
+           cyc - reqs[id].accepted,
+           hold_count,
+           DRAIN_HOLD
+           ));
     end
   endtask
 
@@ -783,6 +811,8 @@ module tb_sched #(
     if (k < r.count && r.expect_changed[k]) changed_reads++;
 
     if (k == 0) check_new_piece(id, b, r.row);
+    if (k == 0) check_drain_read(id);
+    if (drain) drain_rd_bursts++;
 
     last = (k == r.count - 1);
     if (c.ap) ap_count++;
@@ -1230,9 +1260,48 @@ module tb_sched #(
 
   // Every request issues within the age cap plus the worst cost of every
   // request that was queued ahead of it at acceptance, plus one in-progress
-  // piece, a full write batch and one all-bank refresh.
+  // piece, a full write batch, the drain hold and one all-bank refresh.
   function automatic int wait_bound(request_t r);
-    return int'(cfg.age_cap) + REQUEST_COST * (r.older + 1) + 2 * WQ_DEPTH + ALL_REF_BOUND;
+    return int'(cfg.age_cap) + REQUEST_COST * (r.older + 1) + 2 * WQ_DEPTH + DRAIN_HOLD
+           + ALL_REF_BOUND;
+  endfunction
+
+  // Drain hold as the specification counts it: drain cycles with a read past
+  // the age cap queued, restarted once no queued read is past the cap. Two
+  // counts bracket the scheduler's. Reads count as aged AGE_SLACK cycles early
+  // in the first, so a read held by its count is held by the scheduler, and
+  // AGE_SLACK cycles late in the second, so the scheduler may hold reads as
+  // long as that count has not reached the drain hold.
+  function automatic bit read_aged_queued(int slack);
+    foreach (pending[i]) begin
+      if (!reqs[pending[i]].write && cyc - reqs[pending[i]].accepted > int'(cfg.age_cap) + slack)
+        return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  task automatic track_drain_hold();
+    if (!read_aged_queued(-AGE_SLACK)) hold_count = 0;
+    else if (drain && hold_count < DRAIN_HOLD) hold_count++;
+    if (!read_aged_queued(AGE_SLACK)) hold_count_late = 0;
+    else if (drain && hold_count_late < DRAIN_HOLD) hold_count_late++;
+    if (drain && hold_count_late < DRAIN_HOLD) held_since = cyc;
+  endtask
+
+  // A queued write to the row of read id that was accepted after it
+  function automatic bit holds_back_write(int id);
+    foreach (pending[i]) begin
+      if (reqs[pending[i]].write && reqs[pending[i]].bank == reqs[id].bank
+          && reqs[pending[i]].row == reqs[id].row && reqs[pending[i]].order > reqs[id].order)
+        return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  // The drain may hold read id back: not started, and the drain hold not
+  // spent. The last held cycle is kept for the pipeline.
+  function automatic bit drain_holds(int id);
+    return !reqs[id].write && reqs[id].issued == 0 && cyc - held_since <= STABLE_CYCLES;
   endfunction
 
   task automatic check_progress();
@@ -1511,6 +1580,7 @@ module tb_sched #(
 
       accept_pushes();
       check_drain();
+      track_drain_hold();
       check_bank_outputs();
       check_progress();
 
@@ -1835,6 +1905,80 @@ module tb_sched #(
     wait_until_done("aged", 3000);
   endtask
 
+  // A high-watermark drain meets a full queue of aged reads
+  task automatic test_drain_aged();
+    int n;
+    int reads_before;
+    int writes_before;
+    int writes;
+    grant_go = 1'b0;
+    for (int i = 0; i < RQ_DEPTH; i++) begin
+      push_read(i % (NUM_BANKS / 2), 60 + i % 3, 2 * (i % 32), 2);
+    end
+    while (stim_q.size() != 0 || rd_valid) @(posedge clk);
+    wait_cycles(int'(cfg.age_cap) + 2 * AGE_SLACK);
+
+    n = 0;
+    while (!drain && n < WQ_DEPTH) begin
+      if (stim_q.size() < 2) begin
+        push_write(NUM_BANKS / 2 + n % (NUM_BANKS / 2), 40, n % 64);
+        n++;
+      end
+      @(posedge clk);
+    end
+    stim_q.delete();
+    wait_cycles(STABLE_CYCLES + 2);
+    if (!drain) fail("drain aged: no drain at the high watermark");
+
+    reads_before  = drain_rd_bursts;
+    writes_before = wr_done;
+    grant_go      = 1'b1;
+    while (drain) @(posedge clk);
+    writes = wr_done - writes_before;
+    $display(
+        "drain aged: %0d aged pieces queued, %0d writes pushed, %0d written in the drain with %0d RD bursts, ended with %0d queued (watermarks %0d and %0d)",
+        RQ_DEPTH, n, writes, drain_rd_bursts - reads_before, pending_count(1'b1), cfg.wq_high,
+        cfg.wq_low);
+    if (drain_rd_bursts != reads_before) begin
+      fail($sformatf("drain aged: %0d RD bursts inside the drain", drain_rd_bursts - reads_before));
+    end
+    if (writes < int'(cfg.wq_high) - int'(cfg.wq_low)) begin
+      fail($sformatf(
+           "drain aged: %0d writes in the drain, %0d expected down to the low watermark",
+           writes,
+           int'(cfg.wq_high) - int'(cfg.wq_low)
+           ));
+    end
+    wait_until_done("drain aged", 6000);
+  endtask
+
+  // Writes as fast as the drain issues them keep it on, and aged reads wait
+  // for the drain hold only
+  task automatic test_drain_stream(int count);
+    int n;
+    int bound;
+    stream_on      = 1'b1;
+    stream_bank_lo = 0;
+    stream_bank_hi = NUM_BANKS / 2 - 1;
+    n              = 0;
+    while (n < count) begin
+      if (stim_q.size() < 2) begin
+        push_write(NUM_BANKS / 2 + $urandom_range(0, NUM_BANKS / 2 - 1), $urandom_range(0, 7),
+                   $urandom_range(0, 63));
+        n++;
+      end
+      @(posedge clk);
+    end
+    stream_on = 1'b0;
+    wait_until_done("drain stream", 20000);
+    bound = int'(cfg.age_cap) + 4096 + DRAIN_HOLD;
+    $display(
+        "drain stream: %0d writes, %0d drains, %0d pieces started in drains, %0d of them past the age cap, longest wait %0d cycles, bound %0d",
+        n, drain_starts, drain_reads, drain_aged_reads, max_wait, bound);
+    if (max_wait > bound) fail($sformatf("drain stream: a request waited %0d cycles", max_wait));
+    if (drain_aged_reads == 0) fail("drain stream: the drain hold was never spent");
+  endtask
+
   // R5 and random traffic share the generator
   task automatic run_random(int count, int limit);
     gen_left = count;
@@ -1872,6 +2016,12 @@ module tb_sched #(
     for (int t = 0; t < TAG_SPACE; t++) tag_owner[t] = -1;
     for (int g = 0; g < NUM_BANK_GROUPS; g++) group_cmd_at[g] = NEVER;
     drain_run = 0;
+    hold_count = 0;
+    hold_count_late = 0;
+    held_since = NEVER;
+    drain_reads = 0;
+    drain_aged_reads = 0;
+    drain_rd_bursts = 0;
     pre_hit_checks = 0;
     hit_choice_checks = 0;
     for (int b = 0; b < MAX_BANKS; b++) begin
@@ -1923,6 +2073,8 @@ module tb_sched #(
       "write_age":    test_write_age();
       "force":        test_force();
       "aged":         test_aged();
+      "drain_aged":   test_drain_aged();
+      "drain_stream": test_drain_stream(count);
       "r5": begin
         gen_bank_mask = (1 << 0) | (1 << BANKS_PER_GROUP);
         gen_rows      = 2;
