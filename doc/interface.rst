@@ -363,8 +363,9 @@ without a turnaround if it does so within the drain hold. A drain fed with
 writes as fast as it issues them delays aged reads by the drain hold at most.
 
 A bank that the refresh manager forces, or that holds a read or write older
-than the age cap for another row, completes only the piece in progress. Every
-other column command to that bank is held until it has been precharged. Where
+than the age cap for another row, completes only the piece in progress, whose
+remaining bursts are offered ahead of every other column command. Every other
+column command to that bank is held until it has been precharged. Where
 several aged requests wait for different rows of one bank, the oldest is
 served first. During a drain that holds reads back, the reads that it holds
 take no part in this rule, except in a bank that also holds a read that a

@@ -362,6 +362,16 @@ module evn_sched_rdq
   // ==========================================================================
   // Candidate registers
   // ==========================================================================
+  // A piece in progress on a forced or held bank is offered as the oldest, so
+  // the bank closes after its bursts at tCCD_L whatever older pieces other
+  // bank groups hold.
+  logic [DEPTH-1:0] boost;
+
+  always_comb begin
+    for (int e = 0; e < DEPTH; e++) begin
+      boost[e] = started_r[e] && i_withhold[bank_r[e]];
+    end
+  end
 
   logic [3:0]                 col_valid_nxt;
   logic [3:0][     IDX_W-1:0] col_idx_nxt;
@@ -401,7 +411,7 @@ module evn_sched_rdq
           col_tag_nxt[g] |= tag_r[e];
           col_left_nxt[g] |= left_r[e];
           col_started_nxt[g] |= started_r[e];
-          col_age_nxt[g] |= age_r[e];
+          col_age_nxt[g] |= boost[e] ? '1 : age_r[e];
           col_over_nxt[g] |= over_r[e];
         end
         if (row_win[e] && (BG_W'(bank_r[e] >> BA_USED_W) == BG_W'(g))) begin

@@ -138,6 +138,14 @@ sched_rand_age2000_ARGS           := +TEST=random +REFUSE=20 +AGE=2000 +COUNT=40
 sched_rand_age2000_SEED           := 61
 sched_rand_age2000_RANDSTATE      := evn_sched
 
+TESTS += sched_rand_age2000_s107
+sched_rand_age2000_s107_FILES     := dv/unit/sched/sched.f
+sched_rand_age2000_s107_TOP       := tb_sched
+sched_rand_age2000_s107_C         :=
+sched_rand_age2000_s107_ARGS      := +TEST=random +REFUSE=20 +AGE=2000 +COUNT=4000
+sched_rand_age2000_s107_SEED      := 107
+sched_rand_age2000_s107_RANDSTATE := evn_sched
+
 TESTS += sched_two_groups
 sched_two_groups_FILES            := dv/unit/sched/sched.f
 sched_two_groups_TOP              := tb_sched
