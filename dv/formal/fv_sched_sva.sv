@@ -308,8 +308,10 @@ module fv_sched_sva
     wq_count_ok = (wq_sum == i_wq_count);
 
     // A withheld bank is open, and its oldest request is aged and needs
-    // another row. A drain that holds reads back leaves them out of the bank
-    // holds, so the oldest write may then be the one withheld for.
+    // another row. The oldest of each queue is taken from its order matrix,
+    // as ages stop at 65,535 cycles and a request can wait longer. A drain
+    // that holds reads back leaves them out of the bank holds, so the oldest
+    // write may then be the one withheld for.
     for (int b = 0; b < NUM_BANKS; b++) begin
       logic        rd_any;
       logic        wr_any;
@@ -325,8 +327,15 @@ module fv_sched_sva
       wr_first_age = '0;
       for (int e = 0; e < RQ_DEPTH; e++) begin
         if (i_rq_valid[e] && 32'(i_rq_bank[e]) == b) begin
+          logic first;
           rd_any = 1'b1;
-          if (i_rq_age[e] >= rd_first_age) begin
+          first  = 1'b1;
+          for (int j = 0; j < RQ_DEPTH; j++) begin
+            if (i_rq_valid[j] && i_rq_bank[j] == i_rq_bank[e] && i_rq_elder[e][j]) begin
+              first = 1'b0;
+            end
+          end
+          if (first) begin
             rd_first_age = i_rq_age[e];
             rd_miss      = i_rq_over[e] && !i_rq_hit[e];
           end
@@ -334,8 +343,15 @@ module fv_sched_sva
       end
       for (int e = 0; e < WQ_DEPTH; e++) begin
         if (i_wq_valid[e] && 32'(i_wq_bank[e]) == b) begin
+          logic first;
           wr_any = 1'b1;
-          if (i_wq_age[e] >= wr_first_age) begin
+          first  = 1'b1;
+          for (int j = 0; j < WQ_DEPTH; j++) begin
+            if (i_wq_valid[j] && i_wq_bank[j] == i_wq_bank[e] && i_wq_elder[e][j]) begin
+              first = 1'b0;
+            end
+          end
+          if (first) begin
             wr_first_age = i_wq_age[e];
             wr_miss      = i_wq_over[e] && !i_wq_hit[e];
           end
