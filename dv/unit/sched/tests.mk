@@ -146,6 +146,30 @@ sched_rand_age2000_s107_ARGS      := +TEST=random +REFUSE=20 +AGE=2000 +COUNT=40
 sched_rand_age2000_s107_SEED      := 107
 sched_rand_age2000_s107_RANDSTATE := evn_sched
 
+TESTS += sched_rand_age2000_s117
+sched_rand_age2000_s117_FILES     := dv/unit/sched/sched.f
+sched_rand_age2000_s117_TOP       := tb_sched
+sched_rand_age2000_s117_C         :=
+sched_rand_age2000_s117_ARGS      := +TEST=random +REFUSE=20 +AGE=2000 +COUNT=4000
+sched_rand_age2000_s117_SEED      := 117
+sched_rand_age2000_s117_RANDSTATE := evn_sched
+
+TESTS += sched_rand_age2000_s119
+sched_rand_age2000_s119_FILES     := dv/unit/sched/sched.f
+sched_rand_age2000_s119_TOP       := tb_sched
+sched_rand_age2000_s119_C         :=
+sched_rand_age2000_s119_ARGS      := +TEST=random +REFUSE=20 +AGE=2000 +COUNT=4000
+sched_rand_age2000_s119_SEED      := 119
+sched_rand_age2000_s119_RANDSTATE := evn_sched
+
+TESTS += sched_rand_age2000_s120
+sched_rand_age2000_s120_FILES     := dv/unit/sched/sched.f
+sched_rand_age2000_s120_TOP       := tb_sched
+sched_rand_age2000_s120_C         :=
+sched_rand_age2000_s120_ARGS      := +TEST=random +REFUSE=20 +AGE=2000 +COUNT=4000
+sched_rand_age2000_s120_SEED      := 120
+sched_rand_age2000_s120_RANDSTATE := evn_sched
+
 TESTS += sched_two_groups
 sched_two_groups_FILES            := dv/unit/sched/sched.f
 sched_two_groups_TOP              := tb_sched
