@@ -4,12 +4,13 @@
 
 // The checker follows the piece with start tag 0 and the write whose data
 // starts with byte 0. Tags and data repeat in a long test, so a later match
-// restarts the count, which can only shorten it.
+// restarts the count, which can only shorten it. The bound past the age cap
+// carries the drain hold of the scheduling rules.
 bind evn_sched fv_sched_sva #(
     .NUM_BANKS  (NUM_BANKS),
     .RQ_DEPTH   (RQ_DEPTH),
     .WQ_DEPTH   (WQ_DEPTH),
-    .CAP_BOUND  (4096),
+    .CAP_BOUND  (4096 + 8 * WQ_DEPTH),
     .TAG_ENTRIES(1024),
     .HOLD_SLACK (3)
 ) u_fv_sched (
