@@ -6,7 +6,7 @@ FORMAL_DIR   := dv/formal
 FORMAL_OUT   := $(abspath $(BUILD))/formal
 FORMAL_JOBS  ?= 3
 FORMAL_LIMIT ?= 1260
-FORMAL_RUNS  := fv_rob-bmc fv_rob-cover fv_rob-prove fv_rob-track_prove \
+FORMAL_RUNS  := fv_rob-bmc fv_rob-cover fv_rob-reuse fv_rob-reuse_bmc fv_rob-prove \
                 fv_refresh-prove_all_bank fv_refresh-prove_per_bank \
                 fv_refresh-power_all_bank fv_refresh-power_per_bank \
                 fv_refresh-cover \

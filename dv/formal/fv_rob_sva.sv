@@ -402,26 +402,9 @@ module fv_rob_sva
   // ==========================================================================
   // Covers
   // ==========================================================================
-  logic [SEQ_W-1:0] lines_out_r;
-  logic [      2:0] lines_taken;
-  logic             split_out;
-  logic             four_out;
-  logic             empty_out;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      lines_out_r <= '0;
-    end else begin
-      lines_out_r <= lines_out_r + SEQ_W'(lines_taken);
-    end
-  end
-
-  always_comb begin
-    lines_taken = '0;
-    for (int j = 0; j < LANES; j++) begin
-      lines_taken = lines_taken + 3'(take[j] && o_rel[j].has_line);
-    end
-  end
+  logic split_out;
+  logic four_out;
+  logic empty_out;
 
   always_comb begin
     split_out = 1'b0;
@@ -461,8 +444,6 @@ module fv_rob_sva
   cover property (@(posedge i_clk) i_rst_n && live_r && empty_out);
   cp_four :
   cover property (@(posedge i_clk) i_rst_n && live_r && four_out);
-  cp_wrap :
-  cover property (@(posedge i_clk) i_rst_n && live_r && int'(lines_out_r) > PART_LINES);
 `else
   // environment rules, checked in simulation
   a_reserve_free :
