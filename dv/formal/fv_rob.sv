@@ -275,10 +275,10 @@ module fv_rob
   // ==========================================================================
   // Tracked-token checker
   // ==========================================================================
-  // Used in place of the full shadow by the induction run. Every field of a
-  // token is derived from its sequence number and every line carries its
-  // stream position, so the release stream is checked with counters alone.
-  // The shape of one token, picked freely by the prover and then held, is
+  // Used in place of the full shadow by the induction and reuse runs. Every
+  // field of a token is derived from its sequence number and every line
+  // carries its stream position, so the release stream is checked with
+  // counters alone. The shape of one token, marked freely by the prover, is
   // recorded to check its lane count and line flag, so every token is
   // covered. Sequence numbers are compared on their low TAG_W bits, which
   // tell apart the at most 20 tokens that can be live at once.
