@@ -245,14 +245,20 @@ module evn_rob
   logic [ LANE_CNT_W-1:0]             plan_count;
   logic [      LANES-1:0][LANE_W-1:0] plan_lane;
 
+  // Every lane is formed from every head token in parallel with the choice
+  // of its owner, and the cursor and pop count are formed for every plan
+  // count, so the span sums reach the lane queue and the cursor through
+  // selects only.
   always_comb begin
-    logic [       LANES:0][     SPAN_W-1:0] span_end;
-    logic [     LANES-1:0]                  entry_valid;
-    logic [     LANES-1:0][TOK_LANES_W-1:0] entry_lanes;
-    logic [    SPAN_W-1:0]                  run;
-    logic [    SPAN_W-1:0]                  avail;
-    logic [    LQ_CNT_W:0]                  space;
-    logic [LANE_CNT_W-1:0]                  pops;
+    logic [   LANES:0][     SPAN_W-1:0]             span_end;
+    logic [ LANES-1:0]                              entry_valid;
+    logic [ LANES-1:0][TOK_LANES_W-1:0]             entry_lanes;
+    logic [SPAN_W-1:0]                              run;
+    logic [SPAN_W-1:0]                              avail;
+    logic [LQ_CNT_W:0]                              space;
+    logic [ LANES-1:0][      LANES-1:0][LANE_W-1:0] lane_of;
+    logic [   LANES:0][ LANE_CNT_W-1:0]             pops_for;
+    logic [   LANES:0][TOK_LANES_W-1:0]             cursor_for;
 
     // Entries past the window count were never written, or were popped, so
     // their lane counts are masked to zero before any compare. An unknown
@@ -282,59 +288,69 @@ module evn_rob
       plan_count = LANE_CNT_W'(space);
     end
 
-    for (int j = 0; j < LANES; j++) begin
-      int unsigned                   owner;
-      window_t                       head;
-      logic        [TOK_LANES_W-1:0] index;
-      lane_t                         lane;
+    // Lane j as taken from token e
+    for (int e = 0; e < LANES; e++) begin
+      for (int j = 0; j < LANES; j++) begin
+        window_t                   head;
+        logic    [TOK_LANES_W-1:0] index;
+        lane_t                     lane;
 
-      owner = 0;
+        head = win_head[e];
+        if (e == 0) begin
+          index = cursor_r + TOK_LANES_W'(j);
+        end else begin
+          index = TOK_LANES_W'(SPAN_W'(j) - span_end[e]);
+        end
+
+        lane.has_line       = (head.ord.pieces != 2'd0);
+        lane.row_first      = (index == '0);
+        lane.row_last       = (index == head.lanes - TOK_LANES_W'(1));
+        lane.meta.weight    = head.ord.weight;
+        lane.meta.bag_first = head.ord.bag_first;
+        lane.meta.bag_last  = head.ord.bag_last;
+        lane.meta.bag_drop  = head.ord.bag_drop;
+        lane.meta.job_last  = head.ord.job_last;
+        lane.meta.slot      = head.ord.slot;
+        lane.meta.seq       = head.ord.seq;
+        if (index < TOK_LANES_W'(head.ord.count0)) begin
+          lane.ch   = head.ord.ch0;
+          lane.line = PART_W'(head.ord.line0) + PART_W'(index);
+        end else begin
+          lane.ch   = head.ord.ch1;
+          lane.line = PART_W'(head.ord.line1) + PART_W'(index - TOK_LANES_W'(head.ord.count0));
+        end
+        lane_of[e][j] = lane;
+      end
+    end
+
+    // Owner of each lane
+    for (int j = 0; j < LANES; j++) begin
+      plan_lane[j] = lane_of[0][j];
       for (int e = 1; e < LANES; e++) begin
         if (entry_valid[e] && SPAN_W'(j) >= span_end[e]) begin
-          owner = e;
+          plan_lane[j] = lane_of[e][j];
         end
       end
-
-      head = win_head[owner];
-      if (owner == 0) begin
-        index = cursor_r + TOK_LANES_W'(j);
-      end else begin
-        index = TOK_LANES_W'(SPAN_W'(j) - span_end[owner]);
-      end
-
-      lane.has_line       = (head.ord.pieces != 2'd0);
-      lane.row_first      = (index == '0);
-      lane.row_last       = (index == head.lanes - TOK_LANES_W'(1));
-      lane.meta.weight    = head.ord.weight;
-      lane.meta.bag_first = head.ord.bag_first;
-      lane.meta.bag_last  = head.ord.bag_last;
-      lane.meta.bag_drop  = head.ord.bag_drop;
-      lane.meta.job_last  = head.ord.job_last;
-      lane.meta.slot      = head.ord.slot;
-      lane.meta.seq       = head.ord.seq;
-      if (index < TOK_LANES_W'(head.ord.count0)) begin
-        lane.ch   = head.ord.ch0;
-        lane.line = PART_W'(head.ord.line0) + PART_W'(index);
-      end else begin
-        lane.ch   = head.ord.ch1;
-        lane.line = PART_W'(head.ord.line1) + PART_W'(index - TOK_LANES_W'(head.ord.count0));
-      end
-      plan_lane[j] = lane;
     end
 
-    pops = '0;
-    for (int e = 0; e < LANES; e++) begin
-      if (entry_valid[e] && span_end[e+1] <= SPAN_W'(plan_count)) begin
-        pops = LANE_CNT_W'(e + 1);
+    // Pops and cursor for each plan count
+    for (int count = 0; count <= LANES; count++) begin
+      pops_for[count] = '0;
+      for (int e = 0; e < LANES; e++) begin
+        if (entry_valid[e] && span_end[e+1] <= SPAN_W'(count)) begin
+          pops_for[count] = LANE_CNT_W'(e + 1);
+        end
+      end
+      cursor_for[count] = cursor_r + TOK_LANES_W'(count);
+      for (int e = 1; e <= LANES; e++) begin
+        if (pops_for[count] == LANE_CNT_W'(e)) begin
+          cursor_for[count] = TOK_LANES_W'(SPAN_W'(count) - span_end[e]);
+        end
       end
     end
-    win_pop_count = pops;
 
-    if (pops == '0) begin
-      cursor_nxt = cursor_r + TOK_LANES_W'(plan_count);
-    end else begin
-      cursor_nxt = TOK_LANES_W'(SPAN_W'(plan_count) - span_end[pops]);
-    end
+    win_pop_count = pops_for[plan_count];
+    cursor_nxt    = cursor_for[plan_count];
   end
 
   always_ff @(posedge i_clk) begin
@@ -407,6 +423,9 @@ module evn_rob
   // A lane issues once every lane ahead of it has issued and its line is
   // valid. The output queue has room for every group in flight, so nothing
   // read from the banks is ever held back.
+  logic                                             fetch_valid_r;
+  logic  [       LANES-1:0]                         fetch_mask_r;
+  lane_t [       LANES-1:0]                         fetch_lane_r;
   logic                                             read_valid_r;
   logic  [       LANES-1:0]                         read_mask_r;
   lane_t [       LANES-1:0]                         read_lane_r;
@@ -418,7 +437,10 @@ module evn_rob
   logic  [NUM_CHANNELS-1:0][      2:0]              line_free_nxt;
   logic  [             2:0]                         ord_free_nxt;
 
-  assign out_room = (OUT_CNT_W'(out_count) + OUT_CNT_W'(read_valid_r) < OUT_CNT_W'(OUT_DEPTH));
+  // Two groups can be on their way to the output, one reading the banks and
+  // one about to
+  assign out_room = ((OUT_CNT_W + 1)'(out_count) + (OUT_CNT_W + 1)'(read_valid_r)
+                     + (OUT_CNT_W + 1)'(fetch_valid_r) < (OUT_CNT_W + 1)'(OUT_DEPTH));
 
   // Every queue entry looks up its line, so the head pointer only selects
   // one bit per lane and stays out of the line valid lookup. Free entries are
@@ -481,23 +503,38 @@ module evn_rob
     end
   end
 
+  // Bank read selects are registered, so every macro input is driven from a
+  // flop and the issue decision does not reach the macro pins.
+  logic [NUM_CHANNELS-1:0][BANKS-1:0]              line_ren_r;
+  logic [NUM_CHANNELS-1:0][BANKS-1:0][BANK_AW-1:0] line_raddr_r;
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      read_valid_r <= 1'b0;
-      read_mask_r  <= '0;
-      o_line_free  <= '0;
-      o_ord_free   <= '0;
+      fetch_valid_r <= 1'b0;
+      fetch_mask_r  <= '0;
+      line_ren_r    <= '0;
+      read_valid_r  <= 1'b0;
+      read_mask_r   <= '0;
+      o_line_free   <= '0;
+      o_ord_free    <= '0;
     end else begin
-      read_valid_r <= lane_issue[0];
-      read_mask_r  <= lane_issue;
-      o_line_free  <= line_free_nxt;
-      o_ord_free   <= ord_free_nxt;
+      fetch_valid_r <= lane_issue[0];
+      fetch_mask_r  <= lane_issue;
+      line_ren_r    <= line_ren;
+      read_valid_r  <= fetch_valid_r;
+      read_mask_r   <= fetch_mask_r;
+      o_line_free   <= line_free_nxt;
+      o_ord_free    <= ord_free_nxt;
     end
   end
 
   always_ff @(posedge i_clk) begin
+    line_raddr_r <= line_raddr;
     if (lane_issue[0]) begin
-      read_lane_r <= lq_head;
+      fetch_lane_r <= lq_head;
+    end
+    if (fetch_valid_r) begin
+      read_lane_r <= fetch_lane_r;
     end
   end
 
@@ -519,8 +556,8 @@ module evn_rob
           .i_wen  (wen),
           .i_waddr(i_wr[c].line[PART_W-1:BANK_SEL_W]),
           .i_wdata(i_wr[c].data),
-          .i_ren  (line_ren[c][b]),
-          .i_raddr(line_raddr[c][b]),
+          .i_ren  (line_ren_r[c][b]),
+          .i_raddr(line_raddr_r[c][b]),
           .o_rdata(line_rdata[c][b])
       );
     end
@@ -533,6 +570,7 @@ module evn_rob
   group_t group_out;
   logic   out_empty;
   logic   out_full;
+  logic   out_push;
   logic   out_pop;
 
   always_comb begin
@@ -567,7 +605,7 @@ module evn_rob
   ) u_out (
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
-      .i_push     (read_valid_r),
+      .i_push     (out_push),
       .i_push_data(group_in),
       .o_full     (out_full),
       .i_pop      (out_pop),
@@ -576,9 +614,13 @@ module evn_rob
       .o_count    (out_count)
   );
 
+  // A group read from the banks goes straight out when the queue is empty,
+  // which gives back the cycle of the registered bank selects. It is queued
+  // only when it is not taken at once.
+  assign out_push    = read_valid_r && !(out_empty && i_rel_ready);
   assign out_pop     = !out_empty && i_rel_ready;
-  assign o_rel_valid = out_empty ? '0 : group_out.valid;
-  assign o_rel       = group_out.rel;
+  assign o_rel_valid = !out_empty ? group_out.valid : read_valid_r ? group_in.valid : '0;
+  assign o_rel       = !out_empty ? group_out.rel : group_in.rel;
 
   // ==========================================================================
   // Assertions
@@ -659,7 +701,7 @@ module evn_rob
       o_rel
   ));
   a_out_bound :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) read_valid_r |-> !out_full || out_pop);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) out_push |-> !out_full || out_pop);
   a_ord_free_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_ord_free <= 3'd4);
 
