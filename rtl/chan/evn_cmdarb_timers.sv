@@ -170,7 +170,6 @@ module evn_cmdarb_timers
   cnt_t [NUM_BANKS-1:0]                 pre_wait_r;
   cnt_t [NUM_BANKS-1:0]                 pre_limit;
   cnt_t [NUM_BANKS-1:0]                 pre_now;
-  cnt_t [NUM_BANKS-1:0]                 ap_base;
   logic [NUM_BANKS-1:0]                 open_r;
   logic [NUM_BANKS-1:0]                 open_nxt;
   cnt_t                                 trp_prev_r;
@@ -187,11 +186,10 @@ module evn_cmdarb_timers
   logic [          1:0]                 pre_set;
   logic [          1:0]                 pre_set_r;
   logic [          1:0][BANK_IDX_W-1:0] set_bank_r;
+  logic [          1:0][ CMD_KINDS-1:0] kind_r;
   cnt_t [          1:0]                 act_span;
-  cnt_t [          1:0]                 act_span_r;
-  cnt_t [          1:0]                 col_span_r;
+  cnt_t [          1:0]                 col_span;
   cnt_t [          1:0]                 pre_span;
-  cnt_t [          1:0]                 pre_span_r;
 
   always_comb begin
     for (int s = 0; s < 2; s++) begin
@@ -203,37 +201,6 @@ module evn_cmdarb_timers
       ap_set[s] = (slot_rd[s] || slot_wr[s]) && ap;
       col_set[s] = slot_act[s];
       pre_set[s] = slot_act[s] || slot_rd[s] || slot_wr[s];
-
-      act_span[s] = '0;
-      if (slot_act[s]) begin
-        act_span[s] = span_r[s][T_RC];
-      end
-      if (slot_pre[s]) begin
-        act_span[s] = span_r[s][T_RP];
-      end
-      if (slot_rd[s]) begin
-        act_span[s] = rd_ap_span_r[s];
-      end
-      if (slot_wr[s]) begin
-        act_span[s] = wr_ap_span_r[s];
-      end
-      if (slot_refpb[s]) begin
-        act_span[s] = span_r[s][T_RFCPB];
-      end
-      if (slot_preab[s]) begin
-        act_span[s] = span_r[s][T_RPAB];
-      end
-      if (slot_refab[s]) begin
-        act_span[s] = span_r[s][T_RFCAB];
-      end
-
-      pre_span[s] = span_r[s][T_RAS];
-      if (slot_rd[s]) begin
-        pre_span[s] = span_r[s][T_RTP];
-      end
-      if (slot_wr[s]) begin
-        pre_span[s] = span_r[s][T_WR];
-      end
     end
   end
 
@@ -245,9 +212,7 @@ module evn_cmdarb_timers
       col_set_r  <= '0;
       pre_set_r  <= '0;
       set_bank_r <= '0;
-      act_span_r <= '0;
-      col_span_r <= '0;
-      pre_span_r <= '0;
+      kind_r     <= '0;
       trp_prev_r <= '0;
     end else begin
       act_set_r  <= act_set;
@@ -256,12 +221,48 @@ module evn_cmdarb_timers
       col_set_r  <= col_set;
       pre_set_r  <= pre_set;
       set_bank_r <= slot_bank;
-      act_span_r <= act_span;
-      for (int s = 0; s < 2; s++) begin
-        col_span_r[s] <= span_r[s][T_RCD];
-      end
-      pre_span_r <= pre_span;
+      kind_r     <= i_issue_kind;
       trp_prev_r <= trp_r;
+    end
+  end
+
+  // Each slot's limits are chosen from its registered command kind, so the
+  // grant only reaches the kind flops. The spans are configuration and are
+  // taken as they stand in the cycle the limit is applied.
+  always_comb begin
+    for (int s = 0; s < 2; s++) begin
+      act_span[s] = '0;
+      if (kind_r[s][CMD_ACT]) begin
+        act_span[s] = span_r[s][T_RC];
+      end
+      if (kind_r[s][CMD_PRE]) begin
+        act_span[s] = span_r[s][T_RP];
+      end
+      if (kind_r[s][CMD_RD]) begin
+        act_span[s] = rd_ap_span_r[s];
+      end
+      if (kind_r[s][CMD_WR]) begin
+        act_span[s] = wr_ap_span_r[s];
+      end
+      if (kind_r[s][CMD_REFPB]) begin
+        act_span[s] = span_r[s][T_RFCPB];
+      end
+      if (kind_r[s][CMD_PREAB]) begin
+        act_span[s] = span_r[s][T_RPAB];
+      end
+      if (kind_r[s][CMD_REFAB]) begin
+        act_span[s] = span_r[s][T_RFCAB];
+      end
+
+      col_span[s] = span_r[s][T_RCD];
+
+      pre_span[s] = span_r[s][T_RAS];
+      if (kind_r[s][CMD_RD]) begin
+        pre_span[s] = span_r[s][T_RTP];
+      end
+      if (kind_r[s][CMD_WR]) begin
+        pre_span[s] = span_r[s][T_WR];
+      end
     end
   end
 
@@ -275,23 +276,19 @@ module evn_cmdarb_timers
         if ((act_set_r[s] && (set_bank_r[s] == BANK_IDX_W'(b))) || all_set_r[s]) begin
           // The auto-precharge waited for every PRE limit of the bank that
           // was known when it issued, which the stepped count now holds.
-          act_limit[b] = ap_set_r[s] ? maxc(act_span_r[s], pre_wait_r[b] + trp_prev_r) :
-              act_span_r[s];
+          act_limit[b] = ap_set_r[s] ? maxc(act_span[s], pre_wait_r[b] + trp_prev_r) : act_span[s];
         end
         if (col_set_r[s] && (set_bank_r[s] == BANK_IDX_W'(b))) begin
-          col_limit[b] = col_span_r[s];
+          col_limit[b] = col_span[s];
         end
         if (pre_set_r[s] && (set_bank_r[s] == BANK_IDX_W'(b))) begin
-          pre_limit[b] = pre_span_r[s];
+          pre_limit[b] = pre_span[s];
         end
       end
 
       act_now[b] = maxc(act_wait_r[b], act_limit[b]);
       col_now[b] = maxc(col_wait_r[b], col_limit[b]);
       pre_now[b] = maxc(pre_wait_r[b], pre_limit[b]);
-
-      // Auto-precharge starts once every earlier PRE limit of the bank is met.
-      ap_base[b] = step(pre_now[b]) + trp_r;
     end
   end
 
@@ -356,8 +353,9 @@ module evn_cmdarb_timers
   cnt_t                pwr_wait_nxt;
   pwr_e                pwr_r;
   pwr_e                pwr_nxt;
-  cnt_t [FAW_ACTS-1:0] faw_r;
-  cnt_t [FAW_ACTS-1:0] faw_nxt;
+  cnt_t [FAW_ACTS-1:0] faw_step_r;
+  logic [         1:0] faw_act_r;
+  cnt_t [FAW_ACTS-1:0] faw_now;
 
   always_comb begin
     rrd_wait_nxt = step(rrd_wait_r);
@@ -401,21 +399,22 @@ module evn_cmdarb_timers
         pwr_nxt = PWR_ACTIVE;
       end
     end
+  end
 
-    // Four-activate window, oldest first
-    for (int i = 0; i < FAW_ACTS; i++) begin
-      faw_nxt[i] = step(faw_r[i]);
-    end
-    if (slot_activate[0] && slot_activate[1]) begin
-      faw_nxt[0] = step(faw_r[2]);
-      faw_nxt[1] = step(faw_r[3]);
-      faw_nxt[2] = span_r[0][T_FAW];
-      faw_nxt[3] = span_r[1][T_FAW];
-    end else if (slot_activate[0] || slot_activate[1]) begin
+  // Four-activate window, oldest first. Last cycle's activates are shifted in
+  // here from their registered slots, so the grant only reaches two flops.
+  always_comb begin
+    faw_now = faw_step_r;
+    if (faw_act_r[0] && faw_act_r[1]) begin
+      faw_now[0] = faw_step_r[2];
+      faw_now[1] = faw_step_r[3];
+      faw_now[2] = span_r[0][T_FAW];
+      faw_now[3] = span_r[1][T_FAW];
+    end else if (faw_act_r[0] || faw_act_r[1]) begin
       for (int i = 0; i < FAW_ACTS - 1; i++) begin
-        faw_nxt[i] = step(faw_r[i+1]);
+        faw_now[i] = faw_step_r[i+1];
       end
-      faw_nxt[FAW_ACTS-1] = slot_activate[1] ? span_r[1][T_FAW] : span_r[0][T_FAW];
+      faw_now[FAW_ACTS-1] = faw_act_r[1] ? span_r[1][T_FAW] : span_r[0][T_FAW];
     end
   end
 
@@ -435,7 +434,8 @@ module evn_cmdarb_timers
       any_wait_r <= '0;
       pwr_wait_r <= '0;
       pwr_r      <= PWR_ACTIVE;
-      faw_r      <= '0;
+      faw_step_r <= '0;
+      faw_act_r  <= '0;
     end else begin
       for (int b = 0; b < NUM_BANKS; b++) begin
         act_wait_r[b] <= step(act_now[b]);
@@ -455,7 +455,60 @@ module evn_cmdarb_timers
       any_wait_r <= any_wait_nxt;
       pwr_wait_r <= pwr_wait_nxt;
       pwr_r      <= pwr_nxt;
-      faw_r      <= faw_nxt;
+      for (int i = 0; i < FAW_ACTS; i++) begin
+        faw_step_r[i] <= step(faw_now[i]);
+      end
+      faw_act_r <= slot_activate;
+    end
+  end
+
+  // ==========================================================================
+  // Reach of the registered counters and limits
+  // ==========================================================================
+  // A counter is reached when its stepped value and the limit set last cycle
+  // both are, because the count takes the larger of the two. Splitting the
+  // compare this way keeps the bank match, the larger-of select and the
+  // auto-precharge sum off the legality flops.
+  logic [NUM_BANKS-1:0][1:0] act_base_reach;
+  logic [NUM_BANKS-1:0][1:0] col_base_reach;
+  logic [NUM_BANKS-1:0][1:0] pre_base_reach;
+  logic [NUM_BANKS-1:0][1:0] ap_base_reach;
+
+  always_comb begin
+    logic [1:0][1:0] act_span_reach;
+    logic [1:0][1:0] col_span_reach;
+    logic [1:0][1:0] pre_span_reach;
+    logic [1:0][1:0] ap_span_reach;
+    for (int s = 0; s < 2; s++) begin
+      act_span_reach[s] = stepped_reach(act_span[s]);
+      col_span_reach[s] = stepped_reach(col_span[s]);
+      pre_span_reach[s] = stepped_reach(pre_span[s]);
+      ap_span_reach[s]  = reach_of(step(pre_span[s]) + trp_r);
+    end
+
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      act_base_reach[b] = stepped_reach(act_wait_r[b]);
+      col_base_reach[b] = stepped_reach(col_wait_r[b]);
+      pre_base_reach[b] = stepped_reach(pre_wait_r[b]);
+      // Auto-precharge starts once every earlier PRE limit of the bank is met
+      ap_base_reach[b]  = reach_of(step(pre_wait_r[b]) + trp_r);
+      for (int s = 0; s < 2; s++) begin
+        logic bank_hit;
+        bank_hit = (set_bank_r[s] == BANK_IDX_W'(b));
+        if ((act_set_r[s] && bank_hit) || all_set_r[s]) begin
+          act_base_reach[b] &= act_span_reach[s];
+          if (ap_set_r[s]) begin
+            act_base_reach[b] &= stepped_reach(pre_wait_r[b] + trp_prev_r);
+          end
+        end
+        if (col_set_r[s] && bank_hit) begin
+          col_base_reach[b] &= col_span_reach[s];
+        end
+        if (pre_set_r[s] && bank_hit) begin
+          pre_base_reach[b] &= pre_span_reach[s];
+          ap_base_reach[b] &= ap_span_reach[s];
+        end
+      end
     end
   end
 
@@ -497,10 +550,10 @@ module evn_cmdarb_timers
     // Per bank
     for (int b = 0; b < NUM_BANKS; b++) begin
       logic [1:0] ap_ok;
-      ap_ok        = reach_of(ap_base[b]);
-      act_reach[b] = stepped_reach(act_now[b]);
-      col_reach[b] = stepped_reach(col_now[b]);
-      pre_reach[b] = stepped_reach(pre_now[b]);
+      ap_ok        = ap_base_reach[b];
+      act_reach[b] = act_base_reach[b];
+      col_reach[b] = col_base_reach[b];
+      pre_reach[b] = pre_base_reach[b];
       for (int s = 0; s < 2; s++) begin
         if (i_issue_bank[s][b]) begin
           if (slot_act[s]) begin
@@ -588,7 +641,7 @@ module evn_cmdarb_timers
 
     // Four-activate window after this cycle's activates
     for (int i = 0; i < FAW_ACTS; i++) begin
-      faw_slot[i] = stepped_reach(faw_r[i]);
+      faw_slot[i] = stepped_reach(faw_now[i]);
     end
     if (slot_activate[0] && slot_activate[1]) begin
       faw_reach      = faw_slot[2];
