@@ -65,11 +65,13 @@ module evn_fetch_stream
   localparam int WIN = 4;
   localparam int WCNT_W = 3;
   localparam int ENTRY_W = SLOT_W + 1 + EXTRA_W + AXI_DATA_W;
-  localparam int SETTLE = 4;
+  localparam int SETTLE = 5;
   localparam int MAX_LEN = 16;
   localparam int PAGE_BEATS_W = 7;
   localparam int PAGE_W = BEAT_ADDR_W - PAGE_BEATS_W;
   localparam int ADD_PART_W = 16;
+  localparam int END_LOW_W = HOST_ADDR_W / 2;
+  localparam int END_HIGH_W = HOST_ADDR_W - END_LOW_W;
 
   typedef struct packed {
     logic [SLOT_W-1:0]     slot;
@@ -108,7 +110,11 @@ module evn_fetch_stream
   logic                   done;
   logic [  BEAT_ADDR_W:0] diff;
   logic [HOST_ADDR_W-1:0] start_byte;
-  logic [HOST_ADDR_W-1:0] end_byte;
+  logic [    END_LOW_W:0] end_low;
+  logic [ END_HIGH_W-1:0] end_high;
+  logic [    END_LOW_W:0] end_low_r;
+  logic [ END_HIGH_W-1:0] end_base_high_r;
+  logic [ END_HIGH_W-1:0] end_pos_high_r;
   logic [ PAGE_BEATS_W:0] beat_step;
   logic [     PAGE_W-1:0] page_next;
 
@@ -202,14 +208,31 @@ module evn_fetch_stream
       .o_carry()
   );
 
+  // The end byte takes two cycles, low half first, which the settle time
+  // covers.
+  logic [HOST_ADDR_W-1:0] limit_offset;
+
+  assign limit_offset = HOST_ADDR_W'(limit_pos_r) << ELEM_SHIFT;
+
   evn_csel_add #(
-      .WIDTH (HOST_ADDR_W),
+      .WIDTH (END_LOW_W),
       .PART_W(ADD_PART_W)
-  ) u_end_byte (
-      .i_a    (base_r),
-      .i_b    (HOST_ADDR_W'(limit_pos_r) << ELEM_SHIFT),
+  ) u_end_low (
+      .i_a    (base_r[END_LOW_W-1:0]),
+      .i_b    (limit_offset[END_LOW_W-1:0]),
       .i_carry(1'b0),
-      .o_sum  (end_byte),
+      .o_sum  (end_low[END_LOW_W-1:0]),
+      .o_carry(end_low[END_LOW_W])
+  );
+
+  evn_csel_add #(
+      .WIDTH (END_HIGH_W),
+      .PART_W(ADD_PART_W)
+  ) u_end_high (
+      .i_a    (end_base_high_r),
+      .i_b    (end_pos_high_r),
+      .i_carry(end_low_r[END_LOW_W]),
+      .o_sum  (end_high),
       .o_carry()
   );
 
@@ -236,7 +259,10 @@ module evn_fetch_stream
         beat_step[PAGE_BEATS_W-1:0]
       };
     end
-    end_byte_r <= end_byte;
+    end_low_r <= end_low;
+    end_base_high_r <= base_r[HOST_ADDR_W-1:END_LOW_W];
+    end_pos_high_r <= limit_offset[HOST_ADDR_W-1:END_LOW_W];
+    end_byte_r <= {end_high, end_low_r[END_LOW_W-1:0]};
     any_r <= (limit_pos_r != start_pos_r);
     // An empty range fetches nothing, even from an unaligned start
     lim_beat_r <= end_byte_r[HOST_ADDR_W-1:5] +
