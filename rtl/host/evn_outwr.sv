@@ -199,9 +199,16 @@ module evn_outwr
     end
   end
 
+  // Both next addresses are summed ahead of the start select
+  logic [BEAT_ADDR_W-1:0] start_next;
+  logic [BEAT_ADDR_W-1:0] beat_next;
+
+  assign start_next = vec_addr_r[vslot][HOST_ADDR_W-1:5] + BEAT_ADDR_W'(1);
+  assign beat_next  = beat_addr_r + BEAT_ADDR_W'(1);
+
   always_ff @(posedge i_clk) begin
     if (vec_step) begin
-      beat_addr_r <= beat_addr + BEAT_ADDR_W'(1);
+      beat_addr_r <= vec_start ? start_next : beat_next;
     end
   end
 
