@@ -30,20 +30,24 @@ module evn_amap_lane
   localparam int PAGE_W = BURST_ADDR_W - COL_W;
   localparam int ROOM_W = COL_W + 1;
   localparam int PAGE_SIZE = 1 << COL_W;
-  localparam int STRIDE_HALF = STRIDE_W / 2;
+  localparam int STRIDE_PARTS = 4;
+  localparam int STRIDE_PART_W = (STRIDE_W + STRIDE_PARTS - 1) / STRIDE_PARTS;
+  localparam int STRIDE_FULL_W = STRIDE_PARTS * STRIDE_PART_W;
 
   // ==========================================================================
   // Stage 1: index times stride
   // ==========================================================================
   // The product is kept modulo the burst address space, whose upper bits the
-  // address map ignores. Each half of the stride makes its own partial
-  // product, and the two are added with the base in stage 2.
-  logic                      valid1_r;
-  token_t                    tok1_r;
-  logic   [BURST_ADDR_W-1:0] product_low1_r;
-  logic   [BURST_ADDR_W-1:0] product_high1_r;
-  logic   [BURST_ADDR_W-1:0] base1_r;
-  logic   [    NBURST_W-1:0] bursts1_r;
+  // address map ignores. Each part of the stride makes its own partial
+  // product, and the parts are added with the base in stage 2.
+  logic                                         valid1_r;
+  token_t                                       tok1_r;
+  logic   [ STRIDE_PARTS-1:0][BURST_ADDR_W-1:0] product1_r;
+  logic   [ BURST_ADDR_W-1:0]                   base1_r;
+  logic   [STRIDE_FULL_W-1:0]                   stride_full;
+  logic   [     NBURST_W-1:0]                   bursts1_r;
+
+  assign stride_full = STRIDE_FULL_W'(i_stride);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -56,12 +60,13 @@ module evn_amap_lane
   always_ff @(posedge i_clk) begin
     if (i_valid) begin
       tok1_r <= i_tok;
-      product_low1_r  <= BURST_ADDR_W'(i_tok.index[BURST_ADDR_W-1:0]
-                                       * BURST_ADDR_W'(i_stride[STRIDE_HALF-1:0]));
-      product_high1_r <= BURST_ADDR_W'(i_tok.index[BURST_ADDR_W-1:0]
-                                       * BURST_ADDR_W'(i_stride[STRIDE_W-1:STRIDE_HALF]))
-                         << STRIDE_HALF;
-      base1_r <= i_base;
+      for (int part = 0; part < STRIDE_PARTS; part++) begin
+        product1_r[part] <= BURST_ADDR_W'(
+            i_tok.index[BURST_ADDR_W-1:0]
+            * BURST_ADDR_W'(stride_full[part*STRIDE_PART_W+:STRIDE_PART_W])
+        ) << (part * STRIDE_PART_W);
+      end
+      base1_r   <= i_base;
       bursts1_r <= i_bursts;
     end
   end
@@ -82,10 +87,19 @@ module evn_amap_lane
     end
   end
 
+  logic [BURST_ADDR_W-1:0] addr1;
+
+  always_comb begin
+    addr1 = base1_r;
+    for (int part = 0; part < STRIDE_PARTS; part++) begin
+      addr1 = addr1 + product1_r[part];
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (valid1_r) begin
       tok2_r    <= tok1_r;
-      addr2_r   <= base1_r + product_low1_r + product_high1_r;
+      addr2_r   <= addr1;
       bursts2_r <= bursts1_r;
     end
   end
