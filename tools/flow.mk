@@ -58,8 +58,17 @@ SYNTH_SCRIPT   := tools/synth.tcl
 # $(call synth_cmd,OUT_DIR,SDC,FILELIST,TOP,PARAMS[,THREADS]): PARAMS as
 # NAME=VALUE words
 synth_cmd = SYNTH_LIBS='$(SYNTH_LIBS)' SYNTH_DONT_USE='$(SYNTH_DONT_USE)' \
-            SYNTH_THREADS=$(or $(6),$(SYNTH_THREADS)) \
+            SYNTH_THREADS=$(or $(6),$(SYNTH_THREADS)) SYNTH_BUILD_MARGIN='$(SYNTH_BUILD_MARGIN)' \
             gatesyn $(SYNTH_SCRIPT) $(1) $(2) $(3) $(4) $(5)
+
+# The whole design is built with 300 ps of setup margin and timed without
+# it. gatesyn sizes the logic for its own layout estimate, in which nets of
+# high fan-out are buffered, while its reports take wires by fan-out alone
+# and leave those nets unbuffered, so a build without margin misses the clock
+# in the reports by up to some 250 ps. The blocks of the layout are built
+# without it, since the layout repairs those nets.
+SYNTH_BUILD_MARGIN ?=
+$(BUILD)/synth/%/results.rpt: SYNTH_BUILD_MARGIN = 300
 
 # $(call synth_report_cmd,NAME=FOLDER..,OUTPUT,EXTRA_OPTIONS)
 synth_report_cmd = python3 tools/synth_report.py $(1) --output $(2) $(3)

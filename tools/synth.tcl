@@ -61,7 +61,20 @@ read_sdc $sdc_file
 # ============================================================================
 # Build
 # ============================================================================
+# SYNTH_BUILD_MARGIN, where set, is a setup uncertainty in ps that the logic
+# is built with and that is taken off again before the reports, which time
+# against the SDC alone.
+set build_margin 0
+if {[info exists ::env(SYNTH_BUILD_MARGIN)] && $::env(SYNTH_BUILD_MARGIN) ne ""} {
+  set build_margin $::env(SYNTH_BUILD_MARGIN)
+}
+if {$build_margin > 0} {
+  set_clock_uncertainty -setup $build_margin [all_clocks]
+}
 synthesize
+if {$build_margin > 0} {
+  unset_clock_uncertainty -setup [all_clocks]
+}
 
 # ============================================================================
 # Reports
