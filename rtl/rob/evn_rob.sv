@@ -50,6 +50,7 @@ module evn_rob
   localparam int OUT_CNT_W = $clog2(OUT_DEPTH + 1);
   localparam int TOK_LANES_W = NBURST_W + 1;
   localparam int SPAN_W = TOK_LANES_W + 2;
+  localparam int PLAN_COUNTS = 1 << LANE_CNT_W;
 
   // ==========================================================================
   // Types
@@ -250,15 +251,15 @@ module evn_rob
   // count, so the span sums reach the lane queue and the cursor through
   // selects only.
   always_comb begin
-    logic [   LANES:0][     SPAN_W-1:0]             span_end;
-    logic [ LANES-1:0]                              entry_valid;
-    logic [ LANES-1:0][TOK_LANES_W-1:0]             entry_lanes;
-    logic [SPAN_W-1:0]                              run;
-    logic [SPAN_W-1:0]                              avail;
-    logic [LQ_CNT_W:0]                              space;
-    logic [ LANES-1:0][      LANES-1:0][LANE_W-1:0] lane_of;
-    logic [   LANES:0][ LANE_CNT_W-1:0]             pops_for;
-    logic [   LANES:0][TOK_LANES_W-1:0]             cursor_for;
+    logic [        LANES:0][     SPAN_W-1:0]             span_end;
+    logic [      LANES-1:0]                              entry_valid;
+    logic [      LANES-1:0][TOK_LANES_W-1:0]             entry_lanes;
+    logic [     SPAN_W-1:0]                              run;
+    logic [     SPAN_W-1:0]                              avail;
+    logic [     LQ_CNT_W:0]                              space;
+    logic [      LANES-1:0][      LANES-1:0][LANE_W-1:0] lane_of;
+    logic [PLAN_COUNTS-1:0][ LANE_CNT_W-1:0]             pops_for;
+    logic [PLAN_COUNTS-1:0][TOK_LANES_W-1:0]             cursor_for;
 
     // Entries past the window count were never written, or were popped, so
     // their lane counts are masked to zero before any compare. An unknown
@@ -333,8 +334,9 @@ module evn_rob
       end
     end
 
-    // Pops and cursor for each plan count
-    for (int count = 0; count <= LANES; count++) begin
+    // Pops and cursor for each plan count, the codes past four included so
+    // that the select reads a defined entry
+    for (int count = 0; count < PLAN_COUNTS; count++) begin
       pops_for[count] = '0;
       for (int e = 0; e < LANES; e++) begin
         if (entry_valid[e] && span_end[e+1] <= SPAN_W'(count)) begin
