@@ -49,6 +49,7 @@ bind evn_sched fv_sched_sva #(
     .i_rq_tag      (u_rdq.tag_r),
     .i_rq_left     (u_rdq.left_r),
     .i_rq_started  (rq_started),
+    .i_reads_held  (reads_held),
     .i_rq_over     (u_rdq.over_r),
     .i_rq_hit      (u_rdq.hit_r),
     .i_rq_dep      (u_rdq.dep_r),

@@ -163,6 +163,7 @@ module fv_sched
       .i_rq_tag      (u_sched.u_rdq.tag_r),
       .i_rq_left     (u_sched.u_rdq.left_r),
       .i_rq_started  (u_sched.rq_started),
+      .i_reads_held  (u_sched.reads_held),
       .i_rq_over     (u_sched.u_rdq.over_r),
       .i_rq_hit      (u_sched.u_rdq.hit_r),
       .i_rq_dep      (u_sched.u_rdq.dep_r),

@@ -57,6 +57,7 @@ module fv_sched_sva
     input logic [          RQ_DEPTH-1:0][       ROB_LINE_W-1:0] i_rq_tag,
     input logic [          RQ_DEPTH-1:0][         NBURST_W-1:0] i_rq_left,
     input logic [          RQ_DEPTH-1:0]                        i_rq_started,
+    input logic                                                 i_reads_held,
     input logic [          RQ_DEPTH-1:0]                        i_rq_over,
     input logic [          RQ_DEPTH-1:0]                        i_rq_hit,
     input logic [          RQ_DEPTH-1:0][         WQ_DEPTH-1:0] i_rq_dep,
@@ -736,7 +737,9 @@ module fv_sched_sva
       old_phase_r  <= '0;
     end else begin
       old_phase_r <= old_phase;
-      if (!(old_same && old_aged) || old_offer || old_phase != old_phase_r || old_piece || !old_need) begin
+      // A read held back by a drain is bounded by the drain hold instead
+      if (!(old_same && old_aged) || old_offer || old_phase != old_phase_r || old_piece || !old_need
+          || (!old_wr && i_reads_held)) begin
         offer_wait_r <= '0;
       end else if (32'(settle_r) >= SETTLE && offer_wait_r != '1) begin
         offer_wait_r <= offer_wait_r + 1'b1;
