@@ -103,26 +103,28 @@ module fv_refresh
       .NUM_BANKS  (NUM_BANKS),
       .FORCE_BOUND(FORCE_BOUND)
   ) u_check (
-      .i_clk       (i_clk),
-      .i_rst_n     (i_rst_n),
-      .i_cfg       (cfg),
-      .i_trefi     (trefi),
-      .i_init_done (i_init_done),
-      .o_ref_valid (ref_valid),
-      .o_ref       (ref_cmd),
-      .o_ref_forced(ref_forced),
-      .i_ref_grant (i_ref_grant),
-      .o_ev_lag    (ev_lag),
-      .o_owed      (owed),
-      .i_state     (u_refresh.state_r),
-      .i_kind      (u_refresh.kind_r),
-      .i_settle    (u_refresh.settle_r),
-      .i_closing   (u_refresh.closing_r),
-      .i_all       (u_refresh.all_r),
-      .i_forced    (u_refresh.forced_r),
-      .i_self      (u_refresh.self_r),
-      .i_ledger_run(u_refresh.u_ledger.run_r),
-      .i_due       (u_refresh.u_ledger.due_r)
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_cfg        (cfg),
+      .i_trefi      (trefi),
+      .i_init_done  (i_init_done),
+      .o_ref_valid  (ref_valid),
+      .o_ref        (ref_cmd),
+      .o_ref_forced (ref_forced),
+      .i_ref_grant  (i_ref_grant),
+      .i_issue_valid(issue_valid),
+      .i_issue      (issue),
+      .o_ev_lag     (ev_lag),
+      .o_owed       (owed),
+      .i_state      (u_refresh.state_r),
+      .i_kind       (u_refresh.kind_r),
+      .i_settle     (u_refresh.settle_r),
+      .i_closing    (u_refresh.closing_r),
+      .i_all        (u_refresh.all_r),
+      .i_forced     (u_refresh.forced_r),
+      .i_self       (u_refresh.self_r),
+      .i_ledger_run (u_refresh.u_ledger.run_r),
+      .i_due        (u_refresh.u_ledger.due_r)
   );
 
   // ==========================================================================
@@ -348,6 +350,9 @@ module fv_refresh
     if (u_refresh.open_r != open_r) begin
       helper_ok = 1'b0;
     end
+    if (u_refresh.exit_owed_r != u_check.exit_pending_r) begin
+      helper_ok = 1'b0;
+    end
   end
 
   ah_reachable :
@@ -394,6 +399,9 @@ module fv_refresh
     cover property (@(posedge i_clk) i_rst_n && i_ref_grant && ref_cmd.cmd == CMD_SRE && owed_any);
     cp_self_exit :
     cover property (@(posedge i_clk) i_rst_n && i_ref_grant && ref_cmd.cmd == CMD_SRX);
+    cp_exit_paid :
+    cover property (@(posedge i_clk) i_rst_n && u_check.exit_pending_r && i_ref_grant
+                    && ref_cmd.cmd == CMD_REFAB);
   end
 
 endmodule

@@ -17,6 +17,8 @@ module fv_refresh_sva
     input phy_cmd_t                                o_ref,
     input logic                                    o_ref_forced,
     input logic                                    i_ref_grant,
+    input logic        [          1:0]             i_issue_valid,
+    input phy_cmd_t    [          1:0]             i_issue,
     input logic                                    o_ev_lag,
     input logic        [NUM_BANKS-1:0][OWED_W-1:0] o_owed,
     input logic        [          2:0]             i_state,
@@ -89,6 +91,56 @@ module fv_refresh_sva
   always_comb begin
     for (int b = 0; b < NUM_BANKS; b++) begin
       late[b] = int'(age_r[b]) >= FORCE_BOUND && run && at_limit[b];
+    end
+  end
+
+  // ==========================================================================
+  // Self-refresh exit
+  // ==========================================================================
+  // From a granted SRX until the next granted REFAB no activate is issued,
+  // no other refresh or power command is granted, and the wait is bounded.
+  logic             exit_pending_r;
+  logic [AGE_W-1:0] exit_age_r;
+  logic             exit_grant;
+  logic             exit_paid;
+  logic             act_issued;
+  logic             exit_ok;
+
+  assign exit_grant = i_ref_grant && o_ref.cmd == CMD_SRX;
+  assign exit_paid  = i_ref_grant && o_ref.cmd == CMD_REFAB;
+
+  always_comb begin
+    act_issued = 1'b0;
+    for (int s = 0; s < 2; s++) begin
+      if (i_issue_valid[s] && i_issue[s].cmd == CMD_ACT) begin
+        act_issued = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || !run) begin
+      exit_pending_r <= 1'b0;
+      exit_age_r     <= '0;
+    end else begin
+      exit_pending_r <= exit_grant || (exit_pending_r && !exit_paid);
+      if (exit_pending_r && !exit_paid && int'(exit_age_r) < FORCE_BOUND) begin
+        exit_age_r <= exit_age_r + 1'b1;
+      end else if (!exit_pending_r || exit_paid) begin
+        exit_age_r <= '0;
+      end
+    end
+  end
+
+  always_comb begin
+    exit_ok = 1'b1;
+    if (exit_pending_r) begin
+      if (act_issued || int'(exit_age_r) >= FORCE_BOUND) begin
+        exit_ok = 1'b0;
+      end
+      if (i_ref_grant && !(o_ref.cmd inside {CMD_PREAB, CMD_REFAB})) begin
+        exit_ok = 1'b0;
+      end
     end
   end
 
@@ -195,6 +247,8 @@ module fv_refresh_sva
   assert property (@(posedge i_clk) !i_rst_n || !steady || ledger_ok);
   ap_idle :
   assert property (@(posedge i_clk) !i_rst_n || run || run_r || idle_ok);
+  ap_exit :
+  assert property (@(posedge i_clk) !i_rst_n || !run || exit_ok);
 
   cp_forced_refpb :
   cover property (@(posedge i_clk) i_rst_n && forced_refpb);
@@ -227,6 +281,10 @@ module fv_refresh_sva
   assert property (@(posedge i_clk) disable iff (!i_rst_n) steady |-> ledger_ok);
   a_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !run && !run_r |-> idle_ok);
+
+  // after SRX one REFAB comes first, ahead of any activate, within the bound
+  a_exit :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) run |-> exit_ok);
 
   c_forced_refpb :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) forced_refpb);

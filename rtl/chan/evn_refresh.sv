@@ -155,6 +155,26 @@ module evn_refresh
   assign o_ev_lag = lag;
 
   // ==========================================================================
+  // Self-refresh exit debt
+  // ==========================================================================
+  // Every bank is closed after SRX, so the debt that the exit adds to every
+  // bank is paid by one REFAB before any activate.
+  logic exit_owed_r;
+  logic refab_issued;
+
+  assign refab_issued = (paid == '1);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || !run) begin
+      exit_owed_r <= 1'b0;
+    end else if (self_exit) begin
+      exit_owed_r <= 1'b1;
+    end else if (refab_issued) begin
+      exit_owed_r <= 1'b0;
+    end
+  end
+
+  // ==========================================================================
   // Ledger summaries, registered
   // ==========================================================================
   level_t                 force_level;
@@ -388,6 +408,11 @@ module evn_refresh
         closing_nxt = 1'b0;
         if (!run) begin
           state_nxt = REF_IDLE;
+        end else if (exit_owed_r) begin
+          // The exit refresh also covers a fallback or a forced bank.
+          state_nxt = REF_CLOSE;
+          kind_nxt  = KIND_FORCED;
+          all_nxt   = 1'b1;
         end else if (fallback_r) begin
           state_nxt    = REF_CLOSE;
           kind_nxt     = KIND_FORCED;
@@ -629,7 +654,9 @@ module evn_refresh
     end
   end
 
-  assign o_act_block = forced_r | seq_mask;
+  // The exit block is raised in self-refresh already, so that no activate
+  // can go out in the cycle after SRX.
+  assign o_act_block = forced_r | seq_mask | ((exit_owed_r || state_r == REF_SR) ? '1 : '0);
   assign o_bank_force = forced_r
                         | ((all_r || (kind_r inside {KIND_FORCED, KIND_ROUND, KIND_PREP}))
                            ? seq_mask : '0);
@@ -661,7 +688,7 @@ module evn_refresh
     end else begin
       mark_r         <= (mark_r | deferred) & ~paid & ~accrue;
       o_ev_postponed <= |(deferred & ~mark_r);
-      forced_ev_r    <= start_forced;
+      forced_ev_r    <= start_forced || (exit_owed_r && refab_issued && (forced_count != '0));
     end
   end
 
@@ -777,6 +804,20 @@ module evn_refresh
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     state_r == REF_IDLE && state_nxt == REF_CLOSE
     && kind_nxt inside {KIND_DUE, KIND_PULL, KIND_ROUND} |-> !self_go_r);
+
+  // the exit refresh comes before every other refresh and power command
+  a_exit_first :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    exit_owed_r && o_ref_valid |-> o_ref.cmd == CMD_REFAB || (o_ref.cmd == CMD_PREAB && any_open));
+
+  // no activate while the exit refresh is owed
+  a_exit_block :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) exit_owed_r |-> o_act_block == '1);
+
+  // the exit refresh is offered as forced
+  a_exit_forced :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    exit_owed_r && o_ref_valid |-> o_ref_forced);
 
   // a refresh ahead of self-refresh pays a bank above the entry level
   a_prep_high :
