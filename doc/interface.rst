@@ -442,18 +442,18 @@ Each self-refresh exit (SRX) adds one owed refresh to every bank, because the
 device's own refresh timer is not visible and a short stay may hold no
 refresh. Every bank is closed at the exit, so this debt is paid by one REFAB,
 the exit refresh, in every refresh mode. The exit refresh is the first command
-after SRX other than NOP and is issued as soon as tXSR and the other timing
-rules allow. No ACT is issued to any bank from the SRX until the exit refresh
-has been issued, and it is offered with the forced flag. Queued work, a
-self-refresh request, a power-down and a forced refresh of any bank all wait
-for it. The exit refresh pays one for every bank as any REFAB does, so each
-bank owes what it owed at SRE plus the accruals since SRX. A bank that reaches
-the postpone limit between SRX and the exit refresh (one that entered at the
-limit minus two and accrued during tXSR) is forced, and it is paid by the exit
-refresh with no REFPB or PREAB of its own. The exit refresh counts as a forced
-refresh only when a bank is at the postpone limit as it is issued. In
-round-robin mode the bank order is left where it stood. A channel whose
-refresh is disabled owes no exit refresh.
+after SRX other than NOP. It is offered a few cycles after SRX and issued when
+tXSR and the other timing rules allow. No ACT is issued to any bank from the
+SRX until the exit refresh has been issued, and it is offered with the forced
+flag. Queued work, a self-refresh request, a power-down and a forced refresh
+of any bank all wait for it. The exit refresh pays one for every bank as any
+REFAB does, so each bank owes what it owed at SRE plus the accruals since SRX.
+A bank that reaches the postpone limit between SRX and the exit refresh (one
+that entered at the limit minus two and accrued during tXSR) is forced, and it
+is paid by the exit refresh with no REFPB or PREAB of its own. The exit
+refresh counts as a forced refresh only when a bank is at the postpone limit
+as it is issued. In round-robin mode the bank order is left where it stood. A
+channel whose refresh is disabled owes no exit refresh.
 
 7.5 Init sequence
 -----------------
