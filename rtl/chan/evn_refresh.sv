@@ -241,6 +241,7 @@ module evn_refresh
   logic [IDLE_W-1:0] idle_r;
   logic              self_req;
   logic              self_req_r;
+  logic              request_r;
   logic              self_reach;
   logic              self_go_r;
   logic              work;
@@ -267,9 +268,11 @@ module evn_refresh
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       self_req_r <= 1'b0;
+      request_r  <= 1'b0;
       self_go_r  <= 1'b0;
     end else begin
       self_req_r <= self_req;
+      request_r  <= i_cfg.sr_request;
       self_go_r  <= self_req && self_reach;
     end
   end
@@ -388,7 +391,7 @@ module evn_refresh
     if (kind_r inside {KIND_DUE, KIND_PULL, KIND_ROUND} && self_go_r) begin
       abort = 1'b1;
     end
-    if (kind_r == KIND_SELF && (!want_self || (work && !i_cfg.sr_request))) begin
+    if (kind_r == KIND_SELF && (!want_self || (work && !request_r))) begin
       abort = 1'b1;
     end
   end

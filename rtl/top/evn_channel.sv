@@ -44,6 +44,29 @@ module evn_channel
 );
 
   // ==========================================================================
+  // Configuration register
+  // ==========================================================================
+  // The configuration is static while the channel runs, so it is registered
+  // here and every unit starts its paths from a flop. The self-refresh
+  // request toggles at run time and goes straight through to keep its
+  // response time.
+  chan_cfg_t cfg_r;
+  chan_cfg_t cfg;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      cfg_r <= '0;
+    end else begin
+      cfg_r <= i_cfg;
+    end
+  end
+
+  always_comb begin
+    cfg                    = cfg_r;
+    cfg.refresh.sr_request = i_cfg.refresh.sr_request;
+  end
+
+  // ==========================================================================
   // Scheduler to arbiter
   // ==========================================================================
   logic                                  col_valid;
@@ -96,7 +119,7 @@ module evn_channel
   ) u_sched (
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
-      .i_cfg        (i_cfg.sched),
+      .i_cfg        (cfg.sched),
       .i_rd_valid   (i_rd_valid),
       .i_rd         (i_rd),
       .o_rd_credit  (o_rd_credit),
@@ -131,8 +154,8 @@ module evn_channel
   ) u_refresh (
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
-      .i_cfg         (i_cfg.refresh),
-      .i_trefi       (i_cfg.timing[T_REFI]),
+      .i_cfg         (cfg.refresh),
+      .i_trefi       (cfg.timing[T_REFI]),
       .i_init_done   (o_init_done),
       .i_rd_pending  (rd_pending),
       .i_wr_pending  (wr_pending),
@@ -159,10 +182,10 @@ module evn_channel
   ) u_cmdarb (
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
-      .i_timing      (i_cfg.timing),
+      .i_timing      (cfg.timing),
       .i_init_start  (i_init_start),
-      .i_init_len    (i_cfg.init_len),
-      .i_init_seq    (i_cfg.init_seq),
+      .i_init_len    (cfg.init_len),
+      .i_init_seq    (cfg.init_seq),
       .o_init_done   (o_init_done),
       .i_col_valid   (col_valid),
       .i_col         (col_cmd),
@@ -206,7 +229,7 @@ module evn_channel
   ) u_latency (
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
-      .i_hist_width  (i_cfg.hist_width),
+      .i_hist_width  (cfg.hist_width),
       .i_rd_valid    (i_rd_valid),
       .i_rd_tag      (i_rd.tag),
       .i_rd_count    (i_rd.count),
