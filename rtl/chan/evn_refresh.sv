@@ -635,7 +635,10 @@ module evn_refresh
 
   // A sequence is pushed ahead of column traffic as soon as any bank is
   // forced, so a refresh already under way cannot hold a forced bank back.
-  assign o_ref_forced = o_ref_valid && (state_r inside {REF_CLOSE, REF_ISSUE})
+  // The flag is formed from registers alone and is not gated by the offer,
+  // so that the arbiter can order its offers early. It means nothing
+  // without o_ref_valid.
+  assign o_ref_forced = (state_r inside {REF_CLOSE, REF_ISSUE})
                         && ((kind_r == KIND_FORCED) || any_forced);
 
   // ==========================================================================
