@@ -155,6 +155,26 @@ module evn_refresh
   assign o_ev_lag = lag;
 
   // ==========================================================================
+  // Self-refresh exit debt
+  // ==========================================================================
+  // Every bank is closed after SRX, so the debt that the exit adds to every
+  // bank is paid by one REFAB before any activate.
+  logic exit_owed_r;
+  logic refab_issued;
+
+  assign refab_issued = (paid == '1);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || !run) begin
+      exit_owed_r <= 1'b0;
+    end else if (self_exit) begin
+      exit_owed_r <= 1'b1;
+    end else if (refab_issued) begin
+      exit_owed_r <= 1'b0;
+    end
+  end
+
+  // ==========================================================================
   // Ledger summaries, registered
   // ==========================================================================
   level_t                 force_level;
@@ -221,6 +241,7 @@ module evn_refresh
   logic [IDLE_W-1:0] idle_r;
   logic              self_req;
   logic              self_req_r;
+  logic              request_r;
   logic              self_reach;
   logic              self_go_r;
   logic              work;
@@ -247,9 +268,11 @@ module evn_refresh
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       self_req_r <= 1'b0;
+      request_r  <= 1'b0;
       self_go_r  <= 1'b0;
     end else begin
       self_req_r <= self_req;
+      request_r  <= i_cfg.sr_request;
       self_go_r  <= self_req && self_reach;
     end
   end
@@ -368,7 +391,7 @@ module evn_refresh
     if (kind_r inside {KIND_DUE, KIND_PULL, KIND_ROUND} && self_go_r) begin
       abort = 1'b1;
     end
-    if (kind_r == KIND_SELF && (!want_self || (work && !i_cfg.sr_request))) begin
+    if (kind_r == KIND_SELF && (!want_self || (work && !request_r))) begin
       abort = 1'b1;
     end
   end
@@ -388,6 +411,11 @@ module evn_refresh
         closing_nxt = 1'b0;
         if (!run) begin
           state_nxt = REF_IDLE;
+        end else if (exit_owed_r) begin
+          // The exit refresh also covers a fallback or a forced bank.
+          state_nxt = REF_CLOSE;
+          kind_nxt  = KIND_FORCED;
+          all_nxt   = 1'b1;
         end else if (fallback_r) begin
           state_nxt    = REF_CLOSE;
           kind_nxt     = KIND_FORCED;
@@ -607,7 +635,10 @@ module evn_refresh
 
   // A sequence is pushed ahead of column traffic as soon as any bank is
   // forced, so a refresh already under way cannot hold a forced bank back.
-  assign o_ref_forced = o_ref_valid && (state_r inside {REF_CLOSE, REF_ISSUE})
+  // The flag is formed from registers alone and is not gated by the offer,
+  // so that the arbiter can order its offers early. It means nothing
+  // without o_ref_valid.
+  assign o_ref_forced = (state_r inside {REF_CLOSE, REF_ISSUE})
                         && ((kind_r == KIND_FORCED) || any_forced);
 
   // ==========================================================================
@@ -629,7 +660,9 @@ module evn_refresh
     end
   end
 
-  assign o_act_block = forced_r | seq_mask;
+  // The exit block is raised in self-refresh already, so that no activate
+  // can go out in the cycle after SRX.
+  assign o_act_block = forced_r | seq_mask | ((exit_owed_r || state_r == REF_SR) ? '1 : '0);
   assign o_bank_force = forced_r
                         | ((all_r || (kind_r inside {KIND_FORCED, KIND_ROUND, KIND_PREP}))
                            ? seq_mask : '0);
@@ -661,7 +694,7 @@ module evn_refresh
     end else begin
       mark_r         <= (mark_r | deferred) & ~paid & ~accrue;
       o_ev_postponed <= |(deferred & ~mark_r);
-      forced_ev_r    <= start_forced;
+      forced_ev_r    <= start_forced || (exit_owed_r && refab_issued && (forced_count != '0));
     end
   end
 
@@ -777,6 +810,20 @@ module evn_refresh
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     state_r == REF_IDLE && state_nxt == REF_CLOSE
     && kind_nxt inside {KIND_DUE, KIND_PULL, KIND_ROUND} |-> !self_go_r);
+
+  // the exit refresh comes before every other refresh and power command
+  a_exit_first :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    exit_owed_r && o_ref_valid |-> o_ref.cmd == CMD_REFAB || (o_ref.cmd == CMD_PREAB && any_open));
+
+  // no activate while the exit refresh is owed
+  a_exit_block :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) exit_owed_r |-> o_act_block == '1);
+
+  // the exit refresh is offered as forced
+  a_exit_forced :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    exit_owed_r && o_ref_valid |-> o_ref_forced);
 
   // a refresh ahead of self-refresh pays a bank above the entry level
   a_prep_high :
