@@ -28,16 +28,33 @@ KNOWN_FAIL := $(shell sed -e 's/\#.*//' dv/known_failures.txt 2>/dev/null)
 .PHONY: all lint test elab model clean FORCE
 all: lint test elab
 
+# Longest tests first, in the order of their last measured times, so that
+# a parallel run does not end on one long test. The rest follow in the order
+# of their files. make test-times prints the times of the last run.
+TEST_FIRST := perf_reads_per_bank perf_reads_round_robin perf_reads_all_bank \
+              perf_reads_no_refresh perf_updates_per_bank perf_updates_round_robin \
+              perf_updates_all_bank perf_updates_no_refresh top_random_4ch_a \
+              top_random_4ch_b top_random_4ch_q32 top_random_4ch_b8 perf_sweep_faw30_rrd6_rfcpb70 \
+              perf_sweep_faw30_rrd6 perf_sweep_rfcpb70 perf_sweep_refi78 perf_sweep_faw10_rrd2 \
+              perf_sweep_faw5_rrd1
+TEST_ORDER := $(filter $(TESTS),$(TEST_FIRST)) $(filter-out $(TEST_FIRST),$(TESTS))
+
 $(BUILD)/test/%.status: FORCE
 	@mkdir -p $(@D)
-	@if ( $(if $($*_CMD),$($*_CMD),$(call sim_cmd,$($*_FILES),$($*_C),$($*_TOP),$($*_SEED),$($*_ARGS),$($*_RANDSTATE))) ) \
+	@start=$$(date +%s); \
+	if ( $(if $($*_CMD),$($*_CMD),$(call sim_cmd,$($*_FILES),$($*_C),$($*_TOP),$($*_SEED),$($*_ARGS),$($*_RANDSTATE))) ) \
 	      > $(BUILD)/test/$*.log 2>&1 && grep -q '^TEST PASSED' $(BUILD)/test/$*.log; then \
-	    echo pass > $@; echo "PASS $*"; \
+	    result=pass; \
 	  else \
-	    echo fail > $@; echo "FAIL $*  (log: $(BUILD)/test/$*.log)"; \
-	  fi
+	    result=fail; \
+	  fi; \
+	seconds=$$(( $$(date +%s) - start )); \
+	echo $$seconds > $(BUILD)/test/$*.time; \
+	echo $$result > $@; \
+	if [ $$result = pass ]; then echo "PASS $*  ($$seconds s)"; \
+	else echo "FAIL $*  ($$seconds s, log: $(BUILD)/test/$*.log)"; fi
 
-test: $(addprefix $(BUILD)/test/,$(addsuffix .status,$(TESTS)))
+test: $(addprefix $(BUILD)/test/,$(addsuffix .status,$(TEST_ORDER)))
 	@pass=0; fail=0; known=0; \
 	for name in $(TESTS); do \
 	  if [ "$$(cat $(BUILD)/test/$$name.status)" = pass ]; then pass=$$((pass + 1)); \
@@ -48,6 +65,13 @@ test: $(addprefix $(BUILD)/test/,$(addsuffix .status,$(TESTS)))
 	echo "$$known known failures listed in the known-issues list"; \
 	echo "$$pass passed, $$fail failed"; \
 	[ $$fail -eq 0 ]
+
+# Test times of the last run, longest first
+.PHONY: test-times
+test-times:
+	@for name in $(TESTS); do \
+	  [ -f $(BUILD)/test/$$name.time ] && echo "$$(cat $(BUILD)/test/$$name.time) $$name"; \
+	done | sort -rn
 
 # ============================================================================
 # Lint
