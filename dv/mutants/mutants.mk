@@ -14,6 +14,8 @@ MUTANT_TESTS     = $(shell awk -F'\t' -v units=" $(MUTANT_UNITS) " \
                      '!/^\#/ && index(units, " " $$2 " ") && $$9 == "" { print $$8 }' $(MUTANT_TABLE) | sort -u)
 MUTANT_WAIVED    = $(shell awk -F'\t' '!/^\#/ && $$9 != "" { print $$1 }' $(MUTANT_TABLE))
 
+# Rows start in the order of their tests' base run times, longest first, so
+# the run does not end on a long test started last.
 .PHONY: mutants
 mutants:
 	@rows="$(strip $(MUTANT_ROWS))"; tests="$(strip $(MUTANT_TESTS))"; \
@@ -24,7 +26,11 @@ mutants:
 	  [ "$$(cat $(MUTANT_DIR)/base/test/$$test.status)" = pass ] \
 	    || { echo "$$test fails without a fault, so its rows cannot run"; exit 1; }; \
 	done; \
-	printf '%s\n' $$rows | MUTANT_DIR=$(MUTANT_DIR) xargs -P $(JOBS) -n 1 dv/mutants/run.sh \
+	for row in $$rows; do \
+	  test=$$(awk -F'\t' -v id="$$row" '!/^#/ && $$1 == id { print $$8 }' $(MUTANT_TABLE)); \
+	  echo "$$(cat $(MUTANT_DIR)/base/test/$$test.time 2>/dev/null || echo 0) $$row"; \
+	done | sort -rn | cut -d' ' -f2 \
+	  | MUTANT_DIR=$(MUTANT_DIR) xargs -P $(JOBS) -n 1 dv/mutants/run.sh \
 	  | sort >$(MUTANT_DIR)/results.txt; \
 	cat $(MUTANT_DIR)/results.txt; \
 	for row in $(MUTANT_WAIVED); do echo "$$row waived"; done; \
