@@ -6,11 +6,11 @@ FORMAL_DIR   := dv/formal
 FORMAL_OUT   := $(abspath $(BUILD))/formal
 FORMAL_JOBS  ?= 3
 FORMAL_LIMIT ?= 1260
-FORMAL_RUNS  := fv_rob-bmc fv_rob-cover fv_rob-prove fv_rob-track_prove \
-                fv_refresh-prove_all_bank fv_refresh-prove_per_bank \
-                fv_refresh-power_all_bank fv_refresh-power_per_bank \
-                fv_refresh-cover \
-                fv_sched-prove_read fv_sched-prove_write fv_sched-prove_hold fv_sched-cover
+# Longest runs first, as last measured, so the short ones fill in beside them
+FORMAL_RUNS  := fv_rob-cover fv_rob-prove fv_rob-track_prove fv_sched-prove_read \
+                fv_sched-prove_write fv_refresh-power_per_bank fv_rob-bmc \
+                fv_refresh-prove_per_bank fv_refresh-power_all_bank fv_sched-cover \
+                fv_sched-prove_hold fv_refresh-prove_all_bank fv_refresh-cover
 
 .PHONY: formal formal-sva $(addprefix formal-,$(FORMAL_RUNS))
 
