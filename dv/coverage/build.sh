@@ -30,11 +30,12 @@ done
 
 # Build speed
 # Verilator's own optimization took over ten minutes on the top-level
-# testbench, so it is turned off, and the C++ is compiled without
-# optimization, which makes the runs slower but the builds several times
-# faster. Testbench tasks stay inlined, because with -fno-inline-funcs the
-# device model's self-test and the top-level reset test failed where they
-# pass inlined.
+# testbench, so it is turned off. The C++ of the evaluation loop and the
+# runtime library is compiled with COV_OPT, the run-once setup code without
+# optimization. Testbench tasks stay inlined, because with -fno-inline-funcs
+# the device model's self-test and the top-level reset test failed where
+# they pass inlined.
+opt=${COV_OPT:--O1}
 speed=(-O0 --output-groups 8)
 
 # shellcheck disable=SC2086
@@ -45,7 +46,7 @@ verilator dv/coverage/coverage.vlt --main --exe --timing --assert \
   -Mdir "$dir/obj" -o "$dir/sim" >> "$log" 2>&1
 
 make -C "$dir/obj" -f "V$top.mk" -j "$jobs" \
-  OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0 >> "$log" 2>&1
+  OPT_FAST="$opt" OPT_SLOW=-O0 OPT_GLOBAL="$opt" >> "$log" 2>&1
 
 # A source edited while the build ran must make the next make build again.
 touch -d "@$start" "$dir/sim"

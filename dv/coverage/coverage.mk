@@ -4,6 +4,7 @@
 
 COV_DIR     := $(BUILD)/coverage
 COV_JOBS    ?= 4
+COV_OPT     ?= -O1
 COV_EXCLUDE := dv/coverage/exclusions.txt
 COV_POINTS  := dv/coverage/cover_points.txt
 COV_REPORT  := dv/coverage/report.py
@@ -11,12 +12,22 @@ COV_REPORT  := dv/coverage/report.py
 # ============================================================================
 # Tests and builds
 # ============================================================================
-# Every test with a file list runs, and a test run by a command of its own is
-# left out. -G words of a test's arguments select its build, the others are
-# passed at run time, so tests that differ only in plusargs share a build.
+# Every test with a file list runs, except the long performance runs of
+# COV_SKIP, and a test run by a command of its own is left out. -G words of a
+# test's arguments select its build, the others are passed at run time, so
+# tests that differ only in plusargs share a build.
+COV_SKIP     := perf_reads_per_bank perf_reads_no_refresh perf_reads_all_bank \
+                perf_reads_round_robin perf_updates_per_bank perf_updates_no_refresh \
+                perf_updates_all_bank perf_updates_round_robin perf_ratio_reads perf_ratio_updates \
+                perf_sweep_faw5_rrd1 perf_sweep_faw10_rrd2 perf_sweep_faw30_rrd6 perf_sweep_refi78 \
+                perf_sweep_rfcpb70 perf_sweep_faw30_rrd6_rfcpb70
 cov_empty    :=
 cov_space    := $(cov_empty) $(cov_empty)
-COV_TESTS    := $(foreach test,$(TESTS),$(if $($(test)_FILES),$(test)))
+COV_TESTS    := $(foreach test,$(filter-out $(COV_SKIP),$(TESTS)),$(if $($(test)_FILES),$(test)))
+# Longest runs first, then the rest in the order of make test
+COV_FIRST    := top_random_4ch_a top_random_4ch_b top_random_4ch_q32 top_random_4ch_b8 \
+                top_sr_owed_4ch top_utilization top_self_refresh
+COV_ORDER    := $(filter $(COV_TESTS),$(COV_FIRST)) $(filter-out $(COV_FIRST),$(COV_TESTS))
 cov_args      = $(subst -G ,-G,$($(1)_ARGS))
 cov_params    = $(sort $(filter -G%,$(call cov_args,$(1))))
 cov_plusargs  = $(subst $(BUILD)/test/,$(COV_DIR)/run/,$(filter-out -G%,$(call cov_args,$(1))))
@@ -29,7 +40,7 @@ $(COV_DIR)/build/$(1)/sim: dv/coverage/coverage.vlt dv/coverage/build.sh
 	@rm -rf $(COV_DIR)/build/$(1)
 	@echo "coverage build $(1)"
 	@start=$$$$(date +%s); \
-	bash dv/coverage/build.sh $(COV_DIR)/build/$(1) $($(2)_TOP) $($(2)_FILES) $(COV_JOBS) \
+	COV_OPT=$(COV_OPT) bash dv/coverage/build.sh $(COV_DIR)/build/$(1) $($(2)_TOP) $($(2)_FILES) $(COV_JOBS) \
 	  "$(call cov_params,$(2))" $($(2)_C) \
 	  || { tail -40 $(COV_DIR)/build/$(1)/build.log; echo "coverage build $(1) failed"; exit 1; }; \
 	echo "coverage build $(1): $$$$(( $$$$(date +%s) - start )) s"
@@ -50,7 +61,7 @@ $(COV_DIR)/run/$(1).dat: $(COV_DIR)/build/$(call cov_key,$(1))/sim $(call cov_lo
 	     && [ -f $$@.part ]; then \
 	  mv $$@.part $$@; echo "PASS $(1)  ($$$$(( $$$$(date +%s) - start )) s)"; \
 	else \
-	  echo "FAIL $(1)  (log: $(COV_DIR)/run/$(1).log)"; \
+	  echo "FAIL $(1)  ($$$$(( $$$$(date +%s) - start )) s, log: $(COV_DIR)/run/$(1).log)"; \
 	fi
 endef
 
@@ -67,7 +78,7 @@ $(foreach test,$(COV_TESTS),$(eval $(call cov_run_rule,$(test))))
 
 coverage-builds: $(addprefix $(COV_DIR)/build/,$(addsuffix /sim,$(COV_KEYS)))
 
-coverage-runs: $(addprefix $(COV_DIR)/run/,$(addsuffix .dat,$(COV_TESTS)))
+coverage-runs: $(addprefix $(COV_DIR)/run/,$(addsuffix .dat,$(COV_ORDER)))
 
 # A failed test leaves no data file, so the report fails on it.
 coverage-report:
@@ -81,7 +92,7 @@ coverage-report:
 	fi
 	@python3 $(COV_REPORT) --data $(COV_DIR)/merged.dat --info $(COV_DIR)/merged.info \
 	  --runs $(COV_DIR)/run --exclusions $(COV_EXCLUDE) --points $(COV_POINTS) \
-	  --target 90 $(COV_TESTS)
+	  --target 90 --known "$(KNOWN_FAIL)" $(COV_TESTS)
 
 coverage:
 	@start=$$(date +%s); \

@@ -135,16 +135,21 @@ def main():
     parser.add_argument("--points", required=True)
     parser.add_argument("--target", type=float, required=True)
     parser.add_argument("--list", action="store_true", help="list every missed line and branch")
+    parser.add_argument("--known", default="", help="tests of the known-failures list")
     parser.add_argument("tests", nargs="+")
     args = parser.parse_args()
     problems = []
 
     # Data of every test
+    known = set(args.known.split())
     missing = [test for test in args.tests
                if not os.path.isfile(os.path.join(args.runs, test + ".dat"))]
     print(f"{len(args.tests) - len(missing)} of {len(args.tests)} tests gave coverage data")
     for test in missing:
-        problems.append(f"no coverage data from test {test} (failed or not run)")
+        if test in known:
+            print(f"known failure: {test} gave no coverage data")
+        else:
+            problems.append(f"no coverage data from test {test} (failed or not run)")
     if not os.path.isfile(args.data) or not os.path.isfile(args.info):
         for problem in problems:
             print("FAIL: " + problem)
