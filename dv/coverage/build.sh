@@ -32,10 +32,11 @@ done
 # Verilator's own optimization took over ten minutes on the top-level
 # testbench, so it is turned off. The C++ of the evaluation loop and the
 # runtime library is compiled with COV_OPT, the run-once setup code without
-# optimization. Testbench tasks stay inlined, because with -fno-inline-funcs
+# optimization. COV_OPT stays at -O0 until a higher level is timed against
+# it, because the builds take most of the target's time. Testbench tasks stay inlined, because with -fno-inline-funcs
 # the device model's self-test and the top-level reset test failed where
 # they pass inlined.
-opt=${COV_OPT:--O1}
+opt=${COV_OPT:--O0}
 speed=(-O0 --output-groups 8)
 
 # shellcheck disable=SC2086
