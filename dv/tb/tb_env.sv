@@ -397,9 +397,10 @@ task automatic assert_reset(int unsigned cycles);
   repeat (cycles) @(negedge clk);
 endtask
 
-// Verilator updates the bus models' reset ports only after this process
-// yields, so a request made in the same step would still see reset. Wait
-// here, in the same time step, until every model sees the release.
+// The bus models read reset through their ports, which one simulator
+// updates only after this process yields, so a request made in the same
+// step would still see reset. Wait here, in that time step, until every
+// model sees the release.
 task automatic release_reset();
   rst_n = 1'b1;
   wait (u_axil.i_rst_n && u_win.i_rst_n && u_host.i_rst_n);
