@@ -9,6 +9,7 @@ logic [15:0] cover_aw_q[$];
 logic [31:0] cover_w_q[$];
 logic [31:0] cover_ref_ctrl = 32'h0000_4881;
 logic [31:0] cover_wmark    = 32'h0000_1030;
+logic [31:0] cover_ref_idle = 32'h0000_0000;
 
 always @(posedge clk) begin
   if (!rst_n) begin
@@ -16,6 +17,7 @@ always @(posedge clk) begin
     cover_w_q.delete();
     cover_ref_ctrl = 32'h0000_4881;
     cover_wmark    = 32'h0000_1030;
+    cover_ref_idle = 32'h0000_0000;
   end else begin
     if (axil_awvalid && axil_awready) cover_aw_q.push_back(axil_awaddr);
     if (axil_wvalid && axil_wready) cover_w_q.push_back(axil_wdata);
@@ -26,6 +28,7 @@ always @(posedge clk) begin
       data = cover_w_q.pop_front();
       if (addr == REG_REF_CTRL) cover_ref_ctrl = data;
       if (addr == REG_SCHED_WMARK) cover_wmark = data;
+      if (addr == REG_REF_IDLE) cover_ref_idle = data;
     end
   end
 end
@@ -161,6 +164,7 @@ bit [NUM_CHANNELS-1:0] cover_refpb_round;
 bit [NUM_CHANNELS-1:0] cover_fallback;
 bit [NUM_CHANNELS-1:0] cover_fallback_floor;
 bit [NUM_CHANNELS-1:0] cover_sre_owed;
+bit [NUM_CHANNELS-1:0] cover_sre_idle_owed;
 bit [NUM_CHANNELS-1:0] cover_column_groups;
 
 // The queue model follows the channel's ports, which a netlist does not
@@ -196,6 +200,7 @@ for (genvar c = 0; c < NUM_CHANNELS; c++) begin : g_cover
     cover_fallback[c]          = 1'b0;
     cover_fallback_floor[c]    = 1'b0;
     cover_sre_owed[c]          = 1'b0;
+    cover_sre_idle_owed[c]     = 1'b0;
     cover_column_groups[c]     = 1'b0;
 
     cover_rows_in_flight[c]    = rq_count > 0 || g_chan[c].u_ddr.read_queue.size() > 0;
@@ -298,6 +303,9 @@ for (genvar c = 0; c < NUM_CHANNELS; c++) begin : g_cover
             CMD_SRE: begin
               foreach (g_chan[c].u_ddr.debt[b])
               if (g_chan[c].u_ddr.debt[b] > 0) cover_sre_owed[c] = 1'b1;
+              // Entry on the idle time alone, with no request written
+              if (cover_sre_owed[c] && !cover_ref_ctrl[REF_SR_REQ_BIT] && cover_ref_idle[31:16] != 0)
+                cover_sre_idle_owed[c] = 1'b1;
             end
             default: ;
           endcase
@@ -366,6 +374,10 @@ c_fallback_at_floor :
 cover property (@(posedge clk) |cover_fallback_floor);
 c_sre_with_owed :
 cover property (@(posedge clk) |cover_sre_owed);
+c_sre_idle_owed :
+cover property (@(posedge clk) |cover_sre_idle_owed);
+c_race_old_record :
+cover property (@(posedge clk) |race_old_now);
 c_drain_watermark :
 cover property (@(posedge clk) |cover_drain_wmark);
 c_drain_empty_reads :

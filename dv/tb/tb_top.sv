@@ -489,6 +489,8 @@ module tb_top
   `include "tb_tests_random.sv"
   `include "tb_tests_perf.sv"
   `include "tb_tests_gaps.sv"
+  `include "tb_tests_drain.sv"
+  `include "tb_tests_exit.sv"
   `include "tb_cover.sv"
 
   // ==========================================================================
@@ -623,6 +625,12 @@ module tb_top
       "pde_refpb":        test_pde_refpb();
       "owed_max":         test_owed_max();
       "reset_quiet":      test_reset_quiet();
+      "srx_job":          test_srx_job();
+      "srx_limit":        test_srx_limit();
+      "sr_idle_owed":     test_sr_idle_owed();
+      "drain_aged":       test_drain_aged();
+      "drain_rate":       test_drain_rate();
+      "race_old":         test_race_old();
       default:            $fatal(1, "unknown test %s", test_name);
     endcase
     finish_test();
