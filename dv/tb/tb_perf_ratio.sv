@@ -18,6 +18,10 @@ module tb_perf_ratio;
     longint unsigned bursts[MAX_CHANNELS];
     longint unsigned writes[MAX_CHANNELS];
     longint unsigned cycles[MAX_CHANNELS];
+    longint unsigned drains[MAX_CHANNELS];
+    longint unsigned turnarounds[MAX_CHANNELS];
+    longint unsigned drain_writes[MAX_CHANNELS];
+    int              drain_lines;
     string           setup;
   } run_t;
 
@@ -55,8 +59,9 @@ module tb_perf_ratio;
     run.exited_clean = read_status({stem, ".status"});
     file             = $fopen(run.path, "r");
     if (file == 0) $fatal(1, "cannot open the log %s", run.path);
-    run.channels = 0;
-    run.passed   = 1'b0;
+    run.channels    = 0;
+    run.drain_lines = 0;
+    run.passed      = 1'b0;
     while ($fgets(
         line, file
     ) > 0) begin
@@ -64,7 +69,24 @@ module tb_perf_ratio;
       longint unsigned bursts;
       longint unsigned writes;
       longint unsigned cycles;
+      longint unsigned drains;
+      longint unsigned turnarounds;
       if ($sscanf(
+              line,
+              "perf drains: channel %d, %d watermark drains, %d turnarounds, %d writes",
+              channel,
+              drains,
+              turnarounds,
+              writes
+          ) == 4) begin
+        if (channel < 0 || channel >= MAX_CHANNELS) begin
+          $fatal(1, "%s: drain line for channel %0d", run.path, channel);
+        end
+        run.drains[channel]       = drains;
+        run.turnarounds[channel]  = turnarounds;
+        run.drain_writes[channel] = writes;
+        run.drain_lines++;
+      end else if ($sscanf(
               line,
               "perf result: channel %d, %d bursts, %d writes, %d cycles",
               channel,
@@ -123,6 +145,27 @@ module tb_perf_ratio;
     end
   endfunction
 
+  // Utilization and drains of each channel, for information
+  function automatic void describe(run_t run, string label);
+    if (run.drain_lines != run.channels) begin
+      fail($sformatf(
+           "%s: %0d drain lines for %0d channels in %s",
+           label,
+           run.drain_lines,
+           run.channels,
+           run.path
+           ));
+      return;
+    end
+    for (int c = 0; c < run.channels; c++) begin
+      $display(
+          "channel %0d %s: utilization %0.2f%% of peak, %0d watermark drains, %0.2f turnarounds and %0.1f writes per drain (for information, not gated)",
+          c, label, 100.0 * real'(run.bursts[c]) / real'(run.cycles[c]), run.drains[c],
+          (run.drains[c] > 0) ? real'(run.turnarounds[c]) / real'(run.drains[c]) : 0.0,
+          (run.drains[c] > 0) ? real'(run.drain_writes[c]) / real'(run.drains[c]) : 0.0);
+    end
+  endfunction
+
   initial begin
     run_t base;
     run_t per_bank;
@@ -132,6 +175,10 @@ module tb_perf_ratio;
     per_bank    = read_run("RATIO_PER_BANK", 1'b1);
     all_bank    = read_run("RATIO_ALL_BANK", 1'b0);
     round_robin = read_run("RATIO_ROUND_ROBIN", 1'b0);
+    describe(base, "refresh off");
+    describe(per_bank, "per-bank");
+    describe(all_bank, "all-bank");
+    describe(round_robin, "round-robin per-bank");
     compare(per_bank, base, 1'b1, "per-bank");
     compare(all_bank, base, 1'b0, "all-bank");
     compare(round_robin, base, 1'b0, "round-robin per-bank");

@@ -249,6 +249,7 @@ task automatic test_perf();
     writes_start[c] = phy_settled_writes[c];
     busy_start[c]   = device_busy[c];
   end
+  drain_watch(1'b1);
   fewest_ahead = PERF_JOBS_AHEAD;
   while (cycle - cycle_start < window) begin
     wait_cycles(64);
@@ -268,6 +269,7 @@ task automatic test_perf();
     end
   end
   for (int c = 0; c < NUM_CHANNELS; c++) bracket_counter(c, engine_end[c], phy_mark[c]);
+  drain_watch(1'b0);
   perf_posting = 1'b0;
   updates_run  = 1'b0;
 
@@ -287,6 +289,14 @@ task automatic test_perf();
         "channel %0d utilization: %0.2f%% of peak (target %0.0f%%%s), %0d RD and %0d WR, engine counter %0d",
         c, utilization, PERF_UTIL_TARGET, gate ? "" : ", not gated here", bursts[c] - writes[c],
         writes[c], engine_end[c] - engine_start[c]);
+    begin
+      int unsigned drains;
+      int unsigned turnarounds;
+      int unsigned drain_writes;
+      drain_summary(label, c, cycle_start, drains, turnarounds, drain_writes);
+      $display("perf drains: channel %0d, %0d watermark drains, %0d turnarounds, %0d writes", c,
+               drains, turnarounds, drain_writes);
+    end
     if (gate && utilization < PERF_UTIL_TARGET) begin
       fail($sformatf(
            "channel %0d utilization %0.2f%% is below the target of %0.0f%%",
