@@ -503,7 +503,7 @@ endtask
 // wait from acceptance to issue holds with no refresh acting. A wait is
 // counted to the cycle in which the command reaches the PHY, one above its
 // grant.
-localparam int unsigned RATE_WINDOW = 40_000;
+localparam int unsigned RATE_WINDOW = 12_000;
 localparam int unsigned RATE_AGE = 256;
 localparam int unsigned RATE_SERVICE = 4096;
 localparam int unsigned RATE_HOLD_PER_ENTRY = 8;

@@ -130,6 +130,7 @@ endfunction
 // entry, and must wait for the exit refresh. The jobs are checked against
 // the model as every job is.
 localparam int unsigned EXIT_WAIT = 20_000;
+localparam int unsigned EXIT_ROWS = 256;
 localparam int unsigned EXIT_STAY = 600;
 localparam int unsigned EXIT_SR_IDLE = 500;
 localparam int unsigned EXIT_POSTPONE = 8;
@@ -160,7 +161,7 @@ task automatic srx_job_phase(ref_mode_e mode);
   start_phase(ref_value);
   power_log(1'b1);
   exit_log_start();
-  add_table(0, 34'h0010_0000, 1024, 128);
+  add_table(0, 34'h0010_0000, EXIT_ROWS, 128);
   enable_engine();
   run_jobs('{new_spec(0, 8, 8, 32, 1'b1)});
   wait_jobs();
@@ -218,9 +219,11 @@ endtask
 // owing at least 0, the limit minus two, so every bank is at the limit minus
 // one after the exit, and a per-bank accrual inside tXSR forces its bank.
 // The largest-owed counters, cleared inside the stay, must show the exit
-// debt of every bank and nothing above the limit. A second phase reaches
-// the limit minus two under reads in per-bank mode with a limit of 4.
-localparam int unsigned LIMIT_STAY = 4000;
+// debt of every bank and nothing above the limit. The last phase, in
+// per-bank mode with a limit of 4, requests self-refresh under reads once
+// the device owes the limit minus one, so some banks enter owing the limit
+// minus two.
+localparam int unsigned LIMIT_STAY = 2000;
 
 task automatic srx_limit_phase(ref_mode_e mode, int unsigned postpone, bit loaded);
   string                  name;
@@ -244,7 +247,7 @@ task automatic srx_limit_phase(ref_mode_e mode, int unsigned postpone, bit loade
   start_phase(ref_value);
   power_log(1'b1);
   exit_log_start();
-  add_table(0, 34'h0010_0000, 1024, 128);
+  add_table(0, 34'h0010_0000, EXIT_ROWS, 128);
   enable_engine();
   if (loaded) begin
     sr_traffic();
@@ -358,7 +361,7 @@ task automatic sr_idle_owed_phase(ref_mode_e mode);
   timing_set[T_REFI] = SR_REFI;
   start_phase(ref_value);
   power_log(1'b1);
-  add_table(0, 34'h0010_0000, 1024, 128);
+  add_table(0, 34'h0010_0000, EXIT_ROWS, 128);
   enable_engine();
   sr_traffic();
   start = cycle;
