@@ -293,13 +293,25 @@ endfunction
 // ==========================================================================
 // Gather traffic that keeps every read queue full
 // ==========================================================================
-// Table rows are loaded through the device backdoor as a job first names
-// them, as the performance runs do.
+// Records of D = 32 take one burst and one reorder-buffer line each, so
+// the line credits of a partition cover four read queues and the queues
+// fill. Table rows are loaded through the device backdoor as a job first
+// names them, as the performance runs do. Rows of one bank can be left out.
 localparam int unsigned FULL_BAGS = 32;
 localparam int unsigned FULL_BAG_ROWS = 64;
 localparam int unsigned FULL_AHEAD = 3;
+localparam int unsigned FULL_ROWS = 1 << 22;
 
 bit full_posting;
+int full_skip_bank = -1;
+
+function automatic int unsigned flat_bank_of(longint unsigned addr);
+  longint unsigned burst;
+  burst = (addr >> 5) >> COL_W;
+  burst = burst / NUM_CHANNELS;
+  return (burst % NUM_BANK_GROUPS) * (NUM_BANKS / NUM_BANK_GROUPS) +
+      (burst / NUM_BANK_GROUPS) % (NUM_BANKS / NUM_BANK_GROUPS);
+endfunction
 
 function automatic job_spec full_job(table_info t);
   job_spec s;
@@ -309,7 +321,11 @@ function automatic job_spec full_job(table_info t);
   for (int b = 0; b < FULL_BAGS; b++) s.bag_len.push_back(FULL_BAG_ROWS);
   for (int p = 0; p < FULL_BAGS * FULL_BAG_ROWS; p++) begin
     int unsigned row;
+    do
     row = $urandom_range(t.rows - 1);
+    while (full_skip_bank >= 0 && flat_bank_of(
+        t.base + 32 * longint'(row) * t.stride
+    ) == full_skip_bank);
     s.fixed_index.push_back(row);
     if (!perf_row_seen.exists(row)) begin
       perf_row_seen[row] = 1'b1;
@@ -391,16 +407,21 @@ endtask
 // ==========================================================================
 // Watermark drains against a full queue of aged reads
 // ==========================================================================
-// A full read queue under an age cap of 96 cycles holds reads past the cap,
-// and the writes go to rows that no read touches, so no read holds back a
-// write. Each burst of 56 writes to one page of a channel arrives within the
-// cap and takes its queue past the high watermark of 48. The drain must
-// issue its writes down to the low watermark of 16 with no read but the
-// bursts of pieces already in progress, well inside the drain hold.
+// A full read queue under an age cap of 96 cycles holds reads past the cap.
+// The writes go to the last bank of each channel, which no read touches, so
+// no read holds back a write and the channel's oldest read never holds the
+// drain's bank. Each burst of 56 writes to one page arrives within the cap
+// and takes its queue past the high watermark of 48. The drain must issue
+// its writes down to the low watermark of 16 with no read but the bursts of
+// pieces already in progress, well inside the drain hold.
 localparam int unsigned AGED_CAP = 96;
 localparam int unsigned AGED_ROUNDS = 4;
 localparam int unsigned AGED_BURST = 56;
 localparam int unsigned AGED_FULL_SLACK = 4;
+
+// Pages of one channel step through the bank bits first, so every
+// sixteenth page is in the last bank.
+localparam int unsigned AGED_PAGE_STEP = NUM_BANKS;
 
 task automatic test_drain_aged();
   string           name;
@@ -413,13 +434,14 @@ task automatic test_drain_aged();
   start_phase(ref_ctrl_value(1'b1, REF_PER_BANK, 8, 8, 4));
   reg_write(REG_SCHED_AGE, AGED_CAP);
   set_watermarks(48, 16);
-  gather = new_table(0, 0, 1 << 22, 128, 3);
+  gather = new_table(0, 0, FULL_ROWS, 32, 1);
   program_table(gather);
   target = new_table(1, WRITE_BASE, WRITE_ROWS, 32, 1);
   program_table(target);
   perf_row_seen.delete();
   enable_engine();
-  full_posting = 1'b1;
+  full_skip_bank = NUM_BANKS - 1;
+  full_posting   = 1'b1;
   fork
     full_post_jobs(gather);
   join_none
@@ -431,15 +453,16 @@ task automatic test_drain_aged();
   for (int round = 0; round < AGED_ROUNDS; round++) begin
     for (int c = 0; c < NUM_CHANNELS; c++) begin
       int unsigned first;
-      first = page_row(c, round);
+      first = page_row(c, AGED_PAGE_STEP * round + AGED_PAGE_STEP - 1);
       void'(post_rows(target, first, AGED_BURST));
       for (int i = 0; i < AGED_BURST; i++) written.push_back(first + i);
     end
     u_win.wait_idle();
     wait_cycles(400);
   end
-  full_posting = 1'b0;
-  drain_log_on = 1'b0;
+  full_posting   = 1'b0;
+  full_skip_bank = -1;
+  drain_log_on   = 1'b0;
 
   // Each drain against the rule
   for (int c = 0; c < NUM_CHANNELS; c++) begin
@@ -522,7 +545,7 @@ task automatic test_drain_rate();
   start_phase(ref_ctrl_value(1'b0, REF_ALL_BANK, 8, 8, 4));
   device_timing(T_REFI, LAG_OFF_TCK);
   reg_write(REG_SCHED_AGE, RATE_AGE);
-  gather = new_table(0, 0, 1 << 22, 128, 3);
+  gather = new_table(0, 0, FULL_ROWS, 32, 1);
   program_table(gather);
   target = new_table(1, WRITE_BASE, WRITE_ROWS, 32, 1);
   program_table(target);
