@@ -230,6 +230,8 @@ task automatic srx_limit_phase(ref_mode_e mode, int unsigned postpone, bit loade
   logic            [31:0] ref_value;
   logic            [31:0] owed      [NUM_CHANNELS] [MAX_BANKS];
   logic            [31:0] forced    [NUM_CHANNELS];
+  longint unsigned        refab_base[NUM_CHANNELS];
+  longint unsigned        refpb_base[NUM_CHANNELS];
   longint unsigned        from;
   longint unsigned        to;
   longint unsigned        start;
@@ -270,6 +272,10 @@ task automatic srx_limit_phase(ref_mode_e mode, int unsigned postpone, bit loade
   if (!seen) fail($sformatf("%s: self-refresh not entered on every channel", name));
   for (int c = 0; c < NUM_CHANNELS; c++) void'(check_sr_entry(c, postpone, mode, to, name));
   wait_cycles(16);
+  foreach (refab_base[c]) begin
+    refab_base[c] = ddr_refab[c];
+    refpb_base[c] = ddr_refpb[c];
+  end
   reg_write(REG_CTRL, (32'(1) << CTRL_ENABLE) | (32'(1) << CTRL_CLEAR));
   run_jobs('{new_spec(0, 16, 16, 48, 1'b1)});
   wait_cycles(LIMIT_STAY);
@@ -324,7 +330,41 @@ task automatic srx_limit_phase(ref_mode_e mode, int unsigned postpone, bit loade
   for (int c = 0; c < NUM_CHANNELS; c++) void'(check_exits(name, c));
   exit_log_on  = 1'b0;
   power_log_on = 1'b0;
-  compare_refresh_counters();
+  compare_refresh_since(refab_base, refpb_base);
+endtask
+
+// The engine's REFab and REFpb counters against the device's counts since
+// a CTRL.CLEAR written while no refresh could be issued
+task automatic compare_refresh_since(longint unsigned refab_base[NUM_CHANNELS],
+                                     longint unsigned refpb_base[NUM_CHANNELS]);
+  for (int c = 0; c < NUM_CHANNELS; c++) begin
+    bit compared;
+    compared = 1'b0;
+    for (int attempt = 0; attempt < 8 && !compared; attempt++) begin
+      longint unsigned        refab;
+      longint unsigned        refpb;
+      logic            [31:0] engine_refab;
+      logic            [31:0] engine_refpb;
+      refab = ddr_refab[c] - refab_base[c];
+      refpb = ddr_refpb[c] - refpb_base[c];
+      chan_read(c, CNT_REFAB, engine_refab);
+      chan_read(c, CNT_REFPB, engine_refpb);
+      wait_cycles(2);
+      if (ddr_refab[c] - refab_base[c] != refab || ddr_refpb[c] - refpb_base[c] != refpb) continue;
+      compared = 1'b1;
+      if (engine_refab != 32'(refab) || engine_refpb != 32'(refpb)) begin
+        fail($sformatf(
+             "channel %0d counts %0d REFAB and %0d REFPB since the clear, the device saw %0d and %0d",
+             c,
+             engine_refab,
+             engine_refpb,
+             refab,
+             refpb
+             ));
+      end
+    end
+    if (!compared) fail($sformatf("channel %0d refresh counters never read in a quiet spell", c));
+  end
 endtask
 
 task automatic test_srx_limit();
