@@ -296,14 +296,15 @@ endfunction
 // Records of D = 32 take one burst and one reorder-buffer line each, so
 // the line credits of a partition cover four read queues and the queues
 // fill. Table rows are loaded through the device backdoor as a job first
-// names them, as the performance runs do. Rows of one bank can be left out.
+// names them, as the performance runs do. Rows can be kept to the first
+// banks of the channel, whose row misses then keep the queue full.
 localparam int unsigned FULL_BAGS = 32;
 localparam int unsigned FULL_BAG_ROWS = 64;
 localparam int unsigned FULL_AHEAD = 3;
 localparam int unsigned FULL_ROWS = 1 << 22;
 
 bit full_posting;
-int full_skip_bank = -1;
+int unsigned full_banks = NUM_BANKS;
 
 function automatic int unsigned flat_bank_of(longint unsigned addr);
   longint unsigned burst;
@@ -321,11 +322,11 @@ function automatic job_spec full_job(table_info t);
   for (int b = 0; b < FULL_BAGS; b++) s.bag_len.push_back(FULL_BAG_ROWS);
   for (int p = 0; p < FULL_BAGS * FULL_BAG_ROWS; p++) begin
     int unsigned row;
-    do
     row = $urandom_range(t.rows - 1);
-    while (full_skip_bank >= 0 && flat_bank_of(
+    while (flat_bank_of(
         t.base + 32 * longint'(row) * t.stride
-    ) == full_skip_bank);
+    ) >= full_banks)
+    row = $urandom_range(t.rows - 1);
     s.fixed_index.push_back(row);
     if (!perf_row_seen.exists(row)) begin
       perf_row_seen[row] = 1'b1;
@@ -407,10 +408,10 @@ endtask
 // ==========================================================================
 // Watermark drains against a full queue of aged reads
 // ==========================================================================
-// A full read queue under an age cap of 96 cycles holds reads past the cap.
-// The writes go to the last bank of each channel, which no read touches, so
-// no read holds back a write and the channel's oldest read never holds the
-// drain's bank. Each burst of 56 writes to one page arrives within the cap
+// Reads to the four banks of bank group 0 keep the read queue full of reads
+// past an age cap of 96 cycles. The writes go to the last bank of each
+// channel, which no read touches, so no read holds back a write and the
+// channel's oldest read never holds the drain's bank. Each burst of 56 writes to one page arrives within the cap
 // and takes its queue past the high watermark of 48. The drain must issue
 // its writes down to the low watermark of 16 with no read but the bursts of
 // pieces already in progress, well inside the drain hold.
@@ -440,8 +441,8 @@ task automatic test_drain_aged();
   program_table(target);
   perf_row_seen.delete();
   enable_engine();
-  full_skip_bank = NUM_BANKS - 1;
-  full_posting   = 1'b1;
+  full_banks   = NUM_BANKS / NUM_BANK_GROUPS;
+  full_posting = 1'b1;
   fork
     full_post_jobs(gather);
   join_none
@@ -460,9 +461,9 @@ task automatic test_drain_aged();
     u_win.wait_idle();
     wait_cycles(400);
   end
-  full_posting   = 1'b0;
-  full_skip_bank = -1;
-  drain_log_on   = 1'b0;
+  full_posting = 1'b0;
+  full_banks   = NUM_BANKS;
+  drain_log_on = 1'b0;
 
   // Each drain against the rule
   for (int c = 0; c < NUM_CHANNELS; c++) begin
