@@ -521,7 +521,8 @@ endtask
 // Writes at the full window rate against queued reads
 // ==========================================================================
 // Bursts of 64 writes follow one another through the window with no gap,
-// all to channel 0, while gathers keep every read queue full. Channel 0's
+// all to channel 0, while gathers to bank group 0 keep every read queue
+// full. Channel 0's
 // drain is fed as fast as it issues, so only the drain hold lets its aged
 // reads through. Refresh is off, because the specification's bound on the
 // wait from acceptance to issue holds with no refresh acting. A wait is
@@ -552,6 +553,7 @@ task automatic test_drain_rate();
   program_table(target);
   perf_row_seen.delete();
   enable_engine();
+  full_banks   = NUM_BANKS / NUM_BANK_GROUPS;
   full_posting = 1'b1;
   fork
     full_post_jobs(gather);
@@ -579,6 +581,7 @@ task automatic test_drain_rate();
            u_win.writes_posted - window_posted, PAGE_BURSTS, cycle - mark,
            real'(PAGE_BURSTS * (u_win.writes_posted - window_posted)) / real'(cycle - mark));
   full_posting = 1'b0;
+  full_banks   = NUM_BANKS;
   u_win.wait_idle();
   wait_jobs(1_000_000);
   drain_log_on = 1'b0;
