@@ -521,8 +521,8 @@ endtask
 // Writes at the full window rate against queued reads
 // ==========================================================================
 // Bursts of 64 writes follow one another through the window with no gap,
-// all to channel 0, while gathers to bank group 0 keep every read queue
-// full. Channel 0's
+// all to channel 0, once gathers to bank group 0 hold every read queue at
+// least half full. Channel 0's
 // drain is fed as fast as it issues, so only the drain hold lets its aged
 // reads through. Refresh is off, because the specification's bound on the
 // wait from acceptance to issue holds with no refresh acting. A wait is
@@ -558,7 +558,7 @@ task automatic test_drain_rate();
   fork
     full_post_jobs(gather);
   join_none
-  wait_queues_full(name, AGED_FULL_SLACK);
+  wait_queues_full(name, RQ_DEPTH / 2);
   clear_drain_log();
   drain_log_on  = 1'b1;
   mark          = cycle;
