@@ -354,13 +354,17 @@ earlier and targets the write's row. Every other read waits for the drain to
 end, including one older than the age cap. A drain holds reads past the age
 cap back for at most the drain hold of 8 * WQ_DEPTH engine cycles (512 in
 the default build). These cycles are counted while a drain is on and a read
-past the age cap is queued, and the count restarts only when no queued read
-is past the age cap. Once the count reaches the drain hold, reads past the age
-cap are offered in a drain as outside it, ahead of the drain's writes, until
-no queued read is past the age cap. A watermark drain that meets a full
-queue of aged reads therefore issues its writes down to the low watermark
-without a turnaround if it does so within the drain hold. A drain fed with
-writes as fast as it issues them delays aged reads by the drain hold at most.
+past the age cap is queued. When the count reaches the drain hold, the reads
+past the age cap at that moment are marked. Until every marked read has
+issued, reads past the age cap are offered in a drain as outside it, ahead
+of the drain's writes, and the count stays at zero. It then counts again
+from zero. The count also restarts whenever no queued read is past the age
+cap. Reads that age later are younger than every marked read, so a read waits
+for the drain hold at most once after it passes the age cap. A watermark
+drain that meets a full queue of aged reads therefore issues its writes down
+to the low watermark without a turnaround as long as the count has not
+reached the drain hold. A drain fed with writes as fast as it issues them
+delays aged reads by the drain hold at most.
 
 A bank that the refresh manager forces, or that holds a read or write older
 than the age cap for another row, completes only the piece in progress, whose
@@ -377,11 +381,46 @@ not a drain is on. A read piece is issued with auto-precharge on its last
 burst unless another queued read or write hits the same row. A piece in
 progress is never held by a drain.
 
-With no refresh command, forced bank or power state acting on the channel, a
-read or write is issued (the last burst of a read piece) within SCHED_AGE +
-4,096 + 8 * WQ_DEPTH engine cycles of its acceptance. The last term is the
-drain hold, and the 4,096 cycles cover the service of the requests accepted
-ahead of it once it is past the age cap.
+With no power state acting on the channel, a read or write is issued (the
+last burst of a read piece) within B engine cycles of its acceptance. Timing
+values are in tCK, two to an engine cycle, and divisions round up unless
+stated otherwise::
+
+    B      = SCHED_AGE + S + 8 * WQ_DEPTH + R
+    S      = ((RQ_DEPTH + 1) * tPIECE + WQ_DEPTH * tWRITE) / 2 + 8
+    tPIECE = max(tRC, tRP + max(tRAS, tRCD + (N - 1) * tCCD_L + tRTP))
+    tWRITE = max(tRC, tRP + max(tRAS, tRCD + tWR))
+    R      = n * tREF / 2
+    n      = floor(B / (tREFI / 2)) + 1 + P + Q
+
+The service term S covers the requests accepted ahead of the request once it
+is past the age cap, each taken as a row miss in the request's own bank, and
+one more piece for the row cycle in progress when it ages. N is the burst
+count of the largest record, ceil((4 + DIM_LIMIT / 2) / 32), which is 9. The
+8 cycles cover the pick pipeline. The third term is the drain hold.
+
+The refresh term R counts every refresh that covers the request's bank
+within the B cycles. Each costs tREF, which is tRPab + tRFCab for a REFAB and
+tRP + tRFCpb for a REFPB. The bank accrues at most floor(B / (tREFI / 2)) + 1
+refreshes in that window, and its owed count can fall by at most P + Q, the
+postpone limit plus the pull-in limit, so n bounds their number. In
+round-robin mode P + Q is replaced by one, for a refresh that accrued just
+before the window. B is the smallest value that meets these terms. In
+per-bank mode a fallback REFAB that finds the bank at the pull-in floor is
+not paid from its ledger, so the bound holds there only while the manager
+does not fall back.
+
+The table below gives the terms for the reset timing table (tPIECE = 68 tCK,
+tWRITE = 58 tCK), the reset SCHED_AGE of 256 and the reset postpone and
+pull-in limits of 8, in engine cycles for the default build.
+
+=================== ======= ======== ======= ======= ====================
+Refresh mode        S       Hold     n       R       B
+=================== ======= ======== ======= ======= ====================
+All-bank            4,074   512      22      3,267   8,109
+Per-bank            4,074   512      21      1,628   6,470
+Round-robin         4,074   512      5       388     5,230
+=================== ======= ======== ======= ======= ====================
 
 7.3 Timing parameters
 ---------------------
