@@ -201,23 +201,26 @@ module evn_sched
   // Drain hold
   // ==========================================================================
   // Reads past the age cap wait for a drain until it has run HOLD_CYCLES
-  // cycles with one of them queued. The count restarts only once no queued
-  // read is past the cap, so back-to-back drains cannot hold a read longer.
+  // cycles with one of them queued. The reads aged at that moment are then
+  // marked, and aged reads go ahead of the drain's writes until every marked
+  // one has issued. The count restarts from zero after that. Reads that age
+  // later are younger than the marked ones, so none waits for two holds.
   localparam int HOLD_CYCLES = 8 * WQ_DEPTH;
   localparam int HOLD_W = $clog2(HOLD_CYCLES + 1);
 
   logic [HOLD_W-1:0] drain_count_r;
   logic              drain_spent_r;
   logic              drain_spent_nxt;
+  logic              drain_expire;
   logic              rd_aged;
+  logic              rd_marked;
   logic              reads_held;
   logic              reads_held_nxt;
 
   assign rd_aged = |(rq_over_miss | rq_over_hit);
   assign reads_held = drain_r && !drain_spent_r;
-  assign drain_spent_nxt = rd_aged
-                           && (drain_spent_r
-                               || (reads_held && (drain_count_r == HOLD_W'(HOLD_CYCLES - 1))));
+  assign drain_expire = reads_held && rd_aged && (drain_count_r == HOLD_W'(HOLD_CYCLES - 1));
+  assign drain_spent_nxt = drain_expire || (drain_spent_r && rd_marked);
   assign reads_held_nxt = drain_nxt && !drain_spent_nxt;
 
   always_ff @(posedge i_clk) begin
@@ -226,7 +229,7 @@ module evn_sched
       drain_spent_r <= 1'b0;
     end else begin
       drain_spent_r <= drain_spent_nxt;
-      if (!rd_aged) begin
+      if (!rd_aged || drain_spent_r) begin
         drain_count_r <= '0;
       end else if (reads_held) begin
         drain_count_r <= drain_count_r + 1'b1;
@@ -367,6 +370,8 @@ module evn_sched
       .i_age_cap      (i_cfg.age_cap),
       .i_drain        (drain_r),
       .i_aged_go      (drain_spent_r),
+      .i_mark         (drain_expire),
+      .o_marked       (rd_marked),
       .i_push         (i_rd_valid),
       .i_piece        (i_rd),
       .o_credit       (rq_credit),
@@ -709,6 +714,10 @@ module evn_sched
 
   a_oldest_aged_first :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !aged_passed);
+
+  // Marked reads exist only while the drain hold is spent
+  a_marks_spent :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) rd_marked |-> drain_spent_r);
 
   // Bank-busy report
   logic                  busy_check_r;

@@ -15,11 +15,13 @@ module evn_sched_rdq
     localparam int AGE_W      = 16,
     localparam int COUNT_W    = $clog2(DEPTH + 1)
 ) (
-    input logic             i_clk,
-    input logic             i_rst_n,
-    input logic [AGE_W-1:0] i_age_cap,
-    input logic             i_drain,
-    input logic             i_aged_go,
+    input  logic             i_clk,
+    input  logic             i_rst_n,
+    input  logic [AGE_W-1:0] i_age_cap,
+    input  logic             i_drain,
+    input  logic             i_aged_go,
+    input  logic             i_mark,
+    output logic             o_marked,
 
     // Push and credit
     input  logic                    i_push,
@@ -114,6 +116,7 @@ module evn_sched_rdq
   logic [     DEPTH-1:0]                 started_r;
   logic [     DEPTH-1:0][     AGE_W-1:0] age_r;
   logic [     DEPTH-1:0]                 over_r;
+  logic [     DEPTH-1:0]                 mark_r;
   logic [     DEPTH-1:0]                 hit_r;
   logic [     DEPTH-1:0][  WQ_DEPTH-1:0] dep_r;
   logic [   COUNT_W-1:0]                 count_r;
@@ -189,6 +192,7 @@ module evn_sched_rdq
       started_r <= '0;
       age_r     <= '0;
       over_r    <= '0;
+      mark_r    <= '0;
       hit_r     <= '0;
       dep_r     <= '0;
     end else begin
@@ -207,10 +211,16 @@ module evn_sched_rdq
           end
         end
 
+        // Drain hold expiry
+        if (i_mark) begin
+          mark_r[e] <= valid_r[e] && over_r[e];
+        end
+
         // Burst issued
         if (i_issue && (i_issue_idx == IDX_W'(e))) begin
           if (i_issue_last) begin
             valid_r[e] <= 1'b0;
+            mark_r[e]  <= 1'b0;
           end
           col_r[e]     <= i_issue_col;
           tag_r[e]     <= i_issue_tag;
@@ -254,6 +264,7 @@ module evn_sched_rdq
   assign o_bank      = bank_r;
   assign o_row       = row_r;
   assign o_age       = age_r;
+  assign o_marked    = |mark_r;
 
   // ==========================================================================
   // Oldest per bank
