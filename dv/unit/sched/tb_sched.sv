@@ -293,9 +293,17 @@ module tb_sched #(
   int                             drain_starts;
   int                             hold_count;
   int                             hold_count_late;
+  bit                             hold_spent;
+  bit                             hold_spent_late;
+  int                             hold_round;
+  int                             hold_round_late;
+  int                             hold_restart;
+  int                             hold_marks         [              $];
+  int                             hold_marks_late    [              $];
   int                             held_since;
   int                             drain_reads;
   int                             drain_aged_reads;
+  int                             drain_late_reads;
   int                             drain_rd_bursts;
   bit                             tb_rd_pend_q       [      MAX_BANKS];
   bit                             tb_wr_pend_q       [      MAX_BANKS];
@@ -747,9 +755,8 @@ module tb_sched #(
     if (!drain) return;
     drain_reads++;
     if (cyc - reqs[id].accepted > int'(cfg.age_cap)) drain_aged_reads++;
-    if (drain_run >= STABLE_CYCLES && hold_count < DRAIN_HOLD - AGE_SLACK && !holds_back_write(
-            id
-        )) begin
+    if (drain_run >= STABLE_CYCLES) drain_late_reads++;
+    if (drain_run >= STABLE_CYCLES && hold_sure() && !holds_back_write(id)) begin
       fail($sformatf(
            "read piece %0d (%0d cycles old) started in a drain %0d cycles into the drain hold of %0d",
            id,
@@ -1267,11 +1274,14 @@ module tb_sched #(
   endfunction
 
   // Drain hold as the specification counts it: drain cycles with a read past
-  // the age cap queued, restarted once no queued read is past the cap. Two
-  // counts bracket the scheduler's. Reads count as aged AGE_SLACK cycles early
-  // in the first, so a read held by its count is held by the scheduler, and
-  // AGE_SLACK cycles late in the second, so the scheduler may hold reads as
-  // long as that count has not reached the drain hold.
+  // the age cap queued, restarted once no queued read is past the cap. At
+  // expiry the aged reads are marked, and the count stays at zero until every
+  // marked read has issued. Two counts bracket the scheduler's. The first
+  // counts reads as aged AGE_SLACK cycles early and marks only those aged
+  // AGE_SLACK cycles late, so it expires and restarts no later than the
+  // scheduler. The second does the opposite and expires and restarts no
+  // earlier. A read is surely held while both count in the same round, and
+  // may be held unless both are spent in the same round.
   function automatic bit read_aged_queued(int slack);
     foreach (pending[i]) begin
       if (!reqs[pending[i]].write && cyc - reqs[pending[i]].accepted > int'(cfg.age_cap) + slack)
@@ -1280,13 +1290,52 @@ module tb_sched #(
     return 1'b0;
   endfunction
 
-  task automatic track_drain_hold();
-    if (!read_aged_queued(-AGE_SLACK)) hold_count = 0;
-    else if (drain && hold_count < DRAIN_HOLD) hold_count++;
-    if (!read_aged_queued(AGE_SLACK)) hold_count_late = 0;
-    else if (drain && hold_count_late < DRAIN_HOLD) hold_count_late++;
-    if (drain && hold_count_late < DRAIN_HOLD) held_since = cyc;
+  function automatic bit marks_left(int marks[$]);
+    foreach (marks[i]) begin
+      if (!done_cycle.exists(marks[i])) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  task automatic hold_step(int count_slack, int mark_slack, ref int count, ref bit spent,
+                           ref int round, ref int marks[$]);
+    if (spent) begin
+      if (!marks_left(marks)) begin
+        spent = 1'b0;
+        count = 0;
+        round++;
+        hold_restart = cyc;
+      end
+    end else if (!read_aged_queued(count_slack)) begin
+      count = 0;
+    end else if (drain) begin
+      count++;
+      if (count >= DRAIN_HOLD) begin
+        spent = 1'b1;
+        marks.delete();
+        foreach (pending[i]) begin
+          if (!reqs[pending[i]].write
+              && cyc - reqs[pending[i]].accepted > int'(cfg.age_cap) + mark_slack)
+            marks.push_back(pending[i]);
+        end
+      end
+    end
   endtask
+
+  task automatic track_drain_hold();
+    hold_step(-AGE_SLACK, AGE_SLACK, hold_count, hold_spent, hold_round, hold_marks);
+    hold_step(AGE_SLACK, -AGE_SLACK, hold_count_late, hold_spent_late, hold_round_late,
+              hold_marks_late);
+    if (drain && !(hold_spent && hold_spent_late && hold_round == hold_round_late))
+      held_since = cyc;
+  endtask
+
+  // Both counts run in one round, short of the drain hold, and the last
+  // restart is past the pipeline
+  function automatic bit hold_sure();
+    return !hold_spent && !hold_spent_late && hold_round == hold_round_late
+           && hold_count < DRAIN_HOLD - AGE_SLACK && cyc - hold_restart > STABLE_CYCLES;
+  endfunction
 
   // A queued write to the row of read id that was accepted after it
   function automatic bit holds_back_write(int id);
@@ -1979,6 +2028,79 @@ module tb_sched #(
     if (drain_aged_reads == 0) fail("drain stream: the drain hold was never spent");
   endtask
 
+  // Watermark drains under a read queue kept full of aged reads. The reads go
+  // to one bank with row misses, so they age while queued. After the first
+  // hold expiry the marked reads issue, the count restarts, and the drains
+  // that follow start no read piece once past the pipeline.
+  task automatic test_drain_repeat(int count);
+    int t_piece;
+    int t_write;
+    int bound;
+    int first_expiry;
+    int rd_at_start;
+    int rounds_at_start;
+    bit spent_seen;
+    int clean_after;
+    int cut_after;
+    int drains;
+    bit last_drain;
+    t_piece = T_RP_CK + ((T_RAS_CK > T_RCD_CK + 8 * T_CCDL_CK + T_RTP_CK) ?
+                         T_RAS_CK : T_RCD_CK + 8 * T_CCDL_CK + T_RTP_CK);
+    if (t_piece < T_RC_CK) t_piece = T_RC_CK;
+    t_write = T_RP_CK + ((T_RAS_CK > T_RCD_CK + T_WR_CK) ? T_RAS_CK : T_RCD_CK + T_WR_CK);
+    if (t_write < T_RC_CK) t_write = T_RC_CK;
+    bound = int'(cfg.age_cap) + ((RQ_DEPTH + 1) * t_piece + WQ_DEPTH * t_write + 1) / 2 + 8
+            + DRAIN_HOLD;
+
+    stream_on = 1'b1;
+    stream_bank_lo = 0;
+    stream_bank_hi = 0;
+    wait_cycles(int'(cfg.age_cap) + 2 * AGE_SLACK);
+
+    first_expiry = 0;
+    clean_after  = 0;
+    cut_after    = 0;
+    drains       = 0;
+    last_drain   = drain;
+    spent_seen   = 1'b0;
+    while (drains < count) begin
+      if (stim_q.size() < 2 && cyc % 2 == 0) begin
+        push_write(NUM_BANKS / 2 + $urandom_range(0, NUM_BANKS / 2 - 1), 40, $urandom_range(0, 63));
+      end
+      @(posedge clk);
+      if (drain && !last_drain) begin
+        rd_at_start     = drain_late_reads;
+        rounds_at_start = hold_round_late;
+        spent_seen      = hold_spent || hold_spent_late;
+      end
+      if (drain) spent_seen |= hold_spent || hold_spent_late;
+      if (!drain && last_drain) begin
+        drains++;
+        if (spent_seen && first_expiry == 0) first_expiry = drains;
+        if (first_expiry != 0 && drains > first_expiry && hold_round >= 1 && hold_round_late >= 1
+            && !spent_seen && rounds_at_start == hold_round_late) begin
+          if (drain_late_reads == rd_at_start) clean_after++;
+          else cut_after++;
+        end
+      end
+      last_drain = drain;
+    end
+    stream_on = 1'b0;
+    wait_until_done("drain repeat", 40000);
+    $display(
+        "drain repeat: %0d drains, first hold expiry in drain %0d, %0d hold rounds, %0d drains after it inside a restarted hold, %0d of them starting reads, longest wait %0d cycles, bound %0d",
+        drains, first_expiry, hold_round, clean_after + cut_after, cut_after, max_wait, bound);
+    if (first_expiry == 0) fail("drain repeat: the drain hold never expired");
+    if (clean_after < 2) begin
+      fail($sformatf(
+           "drain repeat: %0d drains without a read after the first hold expiry, at least 2 expected",
+           clean_after
+           ));
+    end
+    if (cut_after != 0) fail($sformatf("drain repeat: %0d held drains started reads", cut_after));
+    if (max_wait > bound) fail($sformatf("drain repeat: a request waited %0d cycles", max_wait));
+  endtask
+
   // R5 and random traffic share the generator
   task automatic run_random(int count, int limit);
     gen_left = count;
@@ -2018,9 +2140,15 @@ module tb_sched #(
     drain_run = 0;
     hold_count = 0;
     hold_count_late = 0;
+    hold_spent = 1'b0;
+    hold_spent_late = 1'b0;
+    hold_round = 0;
+    hold_round_late = 0;
+    hold_restart = NEVER;
     held_since = NEVER;
     drain_reads = 0;
     drain_aged_reads = 0;
+    drain_late_reads = 0;
     drain_rd_bursts = 0;
     pre_hit_checks = 0;
     hit_choice_checks = 0;
@@ -2075,6 +2203,7 @@ module tb_sched #(
       "aged":         test_aged();
       "drain_aged":   test_drain_aged();
       "drain_stream": test_drain_stream(count);
+      "drain_repeat": test_drain_repeat(count);
       "r5": begin
         gen_bank_mask = (1 << 0) | (1 << BANKS_PER_GROUP);
         gen_rows      = 2;

@@ -217,3 +217,11 @@ sched_drain_stream_C              :=
 sched_drain_stream_ARGS           := +TEST=drain_stream +COUNT=2000
 sched_drain_stream_SEED           := 89
 sched_drain_stream_RANDSTATE      := evn_sched
+
+TESTS += sched_drain_repeat
+sched_drain_repeat_FILES          := dv/unit/sched/sched.f
+sched_drain_repeat_TOP            := tb_sched
+sched_drain_repeat_C              :=
+sched_drain_repeat_ARGS           := +TEST=drain_repeat +COUNT=40
+sched_drain_repeat_SEED           := 97
+sched_drain_repeat_RANDSTATE      := evn_sched
