@@ -56,6 +56,7 @@ type
     row   : row_t;
     next  : burst_t;
     rank  : id_t;
+    mark  : boolean;
   end;
 
   bank_state_t : record
@@ -612,6 +613,7 @@ begin
       queue[free].bank := a_bank;
       queue[free].row := a_row;
       queue[free].next := 0;
+      queue[free].mark := false;
     endif;
   endif;
 
@@ -632,11 +634,23 @@ begin
     force_age := 0;
   endif;
 
-  -- drain hold: drain cycles with an aged read queued
-  if !exists i: id_t do aged(i) & queue[i].kind = K_RD endexists then
+  -- drain hold: drain cycles with an aged read queued. At expiry the aged
+  -- reads are marked, and the count restarts once every marked read issued.
+  if drain_wait = DRAIN_HOLD then
+    if !exists i: id_t do queue[i].valid & queue[i].mark endexists then
+      drain_wait := 0;
+    endif;
+  elsif !exists i: id_t do aged(i) & queue[i].kind = K_RD endexists then
     drain_wait := 0;
-  elsif drain & drain_wait < DRAIN_HOLD then
+  elsif drain then
     drain_wait := drain_wait + 1;
+    if drain_wait = DRAIN_HOLD then
+      for i: id_t do
+        if queue[i].valid then
+          queue[i].mark := aged(i) & queue[i].kind = K_RD;
+        endif;
+      endfor;
+    endif;
   endif;
 
   update_drain();
