@@ -236,9 +236,9 @@ module fv_sched_timers
 
     counts_ok = u_timers.pwr_r == 2'd0;
     for (int s = 0; s < 2; s++) begin
-      counts_ok &= 32'(u_timers.act_span_r[s]) <= ACT_MAX;
-      counts_ok &= 32'(u_timers.col_span_r[s]) <= TRCD;
-      counts_ok &= 32'(u_timers.pre_span_r[s]) <= PRE_SPAN;
+      counts_ok &= 32'(u_timers.act_span[s]) <= ACT_MAX;
+      counts_ok &= 32'(u_timers.col_span[s]) <= TRCD;
+      counts_ok &= 32'(u_timers.pre_span[s]) <= PRE_SPAN;
     end
     for (int b = 0; b < NUM_BANKS; b++) begin
       counts_ok &= 32'(u_timers.act_wait_r[b]) <= ACT_MAX;
@@ -257,7 +257,7 @@ module fv_sched_timers
     counts_ok &= 32'(u_timers.any_wait_r) <= TRFCAB;
     counts_ok &= u_timers.pwr_wait_r == '0;
     for (int i = 0; i < 4; i++) begin
-      counts_ok &= 32'(u_timers.faw_r[i]) <= TFAW;
+      counts_ok &= 32'(u_timers.faw_step_r[i]) <= TFAW;
     end
   end
 

@@ -85,18 +85,25 @@ module fv_sched_timers_sva
   // ==========================================================================
   // Commands that set each timer
   // ==========================================================================
-  logic [NUM_BANKS-1:0] act_cause;
-  logic [NUM_BANKS-1:0] pre_cause;
-  logic [NUM_BANKS-1:0] col_cause;
-  logic                 rank_cause;
-  logic                 sleep_nxt;
-  logic                 sleep_r;
+  logic          [NUM_BANKS-1:0] act_cause;
+  logic          [NUM_BANKS-1:0] pre_cause;
+  logic          [NUM_BANKS-1:0] col_cause;
+  logic                          rank_cause;
+  logic                          sleep_nxt;
+  logic                          sleep_r;
+  timing_table_t                 timing_r;
+
+  // The bounds follow the timing table, and the timers take a written value
+  // a cycle later, so a write restarts every count like a rank-wide command.
+  always_ff @(posedge i_clk) begin
+    timing_r <= i_timing;
+  end
 
   always_comb begin
     act_cause  = '0;
     pre_cause  = '0;
     col_cause  = '0;
-    rank_cause = 1'b0;
+    rank_cause = (i_timing != timing_r);
     sleep_nxt  = sleep_r;
     for (int s = 0; s < 2; s++) begin
       if (i_issue_valid[s]) begin
@@ -191,7 +198,8 @@ module fv_sched_timers_sva
   // ==========================================================================
   // While the bank state allows a command, its ready bit (slot 1 legality)
   // is set within its bound of the last bank cause and the last rank-wide
-  // command, and falls only after one of them.
+  // command, and falls only after one of them. The first cycle after reset is
+  // left out, because the channel's registered timing table is still zero.
   logic [NUM_BANKS-1:0] act_late;
   logic [NUM_BANKS-1:0] pre_late;
   logic [NUM_BANKS-1:0] rd_late;
@@ -200,13 +208,13 @@ module fv_sched_timers_sva
 
   always_comb begin
     for (int b = 0; b < NUM_BANKS; b++) begin
-      act_late[b] = !sleep_r && !o_open[b] && 32'(act_since_r[b]) >= act_bound
+      act_late[b] = live_r && !sleep_r && !o_open[b] && 32'(act_since_r[b]) >= act_bound
                     && 32'(rank_since_r) >= rank_act_bound && !o_legal_act[1][b];
-      pre_late[b] = !sleep_r && o_open[b] && 32'(pre_since_r[b]) >= pre_bound
+      pre_late[b] = live_r && !sleep_r && o_open[b] && 32'(pre_since_r[b]) >= pre_bound
                     && 32'(rank_since_r) >= rank_bound && !o_legal_pre[1][b];
-      rd_late[b] = !sleep_r && o_open[b] && 32'(col_since_r[b]) >= rd_bound
+      rd_late[b] = live_r && !sleep_r && o_open[b] && 32'(col_since_r[b]) >= rd_bound
                    && 32'(rank_since_r) >= rank_bound && !o_legal_rd[1][b];
-      wr_late[b] = !sleep_r && o_open[b] && 32'(col_since_r[b]) >= wr_bound
+      wr_late[b] = live_r && !sleep_r && o_open[b] && 32'(col_since_r[b]) >= wr_bound
                    && 32'(rank_since_r) >= rank_bound && !o_legal_wr[1][b];
       drop_bad[b] = live_r && !rank_cause_r
                     && ((act_r[b] && !o_legal_act[1][b] && !act_cause_r[b] && !o_open[b])
