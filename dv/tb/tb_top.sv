@@ -489,6 +489,7 @@ module tb_top
   `include "tb_tests_random.sv"
   `include "tb_tests_perf.sv"
   `include "tb_tests_gaps.sv"
+  `include "tb_tests_review.sv"
   `include "tb_cover.sv"
 
   // ==========================================================================
@@ -623,7 +624,7 @@ module tb_top
       "pde_refpb":        test_pde_refpb();
       "owed_max":         test_owed_max();
       "reset_quiet":      test_reset_quiet();
-      default:            $fatal(1, "unknown test %s", test_name);
+      default:            run_review_test(test_name);
     endcase
     finish_test();
   end

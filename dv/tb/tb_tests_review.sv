@@ -1,0 +1,592 @@
+// ============================================================================
+// tb_tests_review.sv : self-refresh exit and drain repeat tests
+// ============================================================================
+
+// ==========================================================================
+// Device time
+// ==========================================================================
+// Position of a device clock within the device's tREFI, counted from the
+// last MRW of the init sequence as the device model counts.
+function automatic longint unsigned review_interval_pos(longint unsigned tck);
+  return (tck - longint'(ddr_mrw_tck[0])) % timing_now[T_REFI];
+endfunction
+
+// Device clock of a testbench cycle, from the device's present count
+function automatic longint unsigned review_tck_of(longint unsigned at);
+  return ddr_tck[0] - 2 * (cycle - at);
+endfunction
+
+task automatic review_wait_pos(longint unsigned pos);
+  while (review_interval_pos(
+      ddr_tck[0]
+  ) < pos || review_interval_pos(
+      ddr_tck[0]
+  ) >= pos + 8)
+    @(posedge clk);
+endtask
+
+task automatic review_wait_tck(longint unsigned tck);
+  while (ddr_tck[0] < tck) @(posedge clk);
+endtask
+
+task automatic review_device_peaks(string name);
+  for (int c = 0; c < NUM_CHANNELS; c++) begin
+    string text;
+    text = "";
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      text = {text, $sformatf(" %0d", gap_device_max[c][b])};
+      if (gap_device_max[c][b] > evn_ddr_pkg::DEBT_LIMIT) begin
+        fail($sformatf(
+             "%s: channel %0d bank %0d reached a device debt of %0d, above %0d",
+             name,
+             c,
+             b,
+             gap_device_max[c][b],
+             evn_ddr_pkg::DEBT_LIMIT
+             ));
+      end
+    end
+    $display("%s: channel %0d largest device debt per bank:%s, %0d device errors", name, c, text,
+             ddr_errors[c]);
+  end
+endtask
+
+// ==========================================================================
+// PHY log of column commands on channel 0
+// ==========================================================================
+typedef struct {
+  longint unsigned       cycle;
+  cmd_e                  cmd;
+  logic [ROB_LINE_W-1:0] tag;
+} review_column_t;
+
+bit             review_log_on;
+review_column_t review_columns[$];
+
+always @(negedge clk) begin
+  if (rst_n && review_log_on) begin
+    for (int slot = 0; slot < 2; slot++) begin
+      if (device_cmd_valid[0][slot] && phy_cmd[0][slot].cmd inside {CMD_RD, CMD_WR}) begin
+        review_column_t entry;
+        entry.cycle = cycle;
+        entry.cmd   = phy_cmd[0][slot].cmd;
+        entry.tag   = phy_cmd[0][slot].tag;
+        review_columns.push_back(entry);
+      end
+    end
+  end
+end
+
+// ==========================================================================
+// T1. Self-refresh entry just before bank 15's staggered accrual
+// ==========================================================================
+// Power-down on idle lets the ledger climb with no refresh until a bank owes
+// the postpone limit minus one, so bank 15 can owe the entry limit at the
+// device boundary. The request is written so that an entry without delay
+// lands about 2915 tCK into the interval. A design may delay the entry, but
+// it must serve the request.
+localparam int unsigned REVIEW_T1_POSTPONE = 8;
+localparam int unsigned REVIEW_T1_SRE_TCK = 2915;
+localparam int unsigned REVIEW_T1_STAY_TCK = 3110;
+localparam int unsigned REVIEW_T1_LEAD_TCK = 40;
+localparam int unsigned REVIEW_T1_ATTEMPTS = 4;
+localparam int unsigned REVIEW_T1_INTERVALS = 14;
+localparam int unsigned REVIEW_T1_PD_IDLE = 32;
+
+task automatic test_review_t1_srx_bank15();
+  string                  name;
+  logic            [31:0] ref_value;
+  longint unsigned        from;
+  longint unsigned        to;
+  longint unsigned        request_pos;
+  longint unsigned        window_low;
+  longint unsigned        window_high;
+  int                     last_bank;
+  int                     reached;
+  int                     served;
+  name      = "review T1, self-refresh exit near bank 15's accrual";
+  last_bank = NUM_BANKS - 1;
+  timing_set.delete();
+  ref_value = ref_ctrl_value(1'b1, REF_PER_BANK, REVIEW_T1_POSTPONE, 0, 4);
+  start_phase(ref_value);
+  reg_write(REG_REF_IDLE, REVIEW_T1_PD_IDLE);
+  power_log(1'b1);
+  add_table(0, 34'h0010_0000, 1024, 128);
+  enable_engine();
+  run_jobs('{new_spec(0, 8, 8, 16, 1'b1)});
+  wait_jobs();
+
+  // Entries in this window leave bank 15 owing one more at the device than
+  // in the ledger, and the next boundary falls inside tXSR after the exit.
+  window_low  = 2 * timing_now[T_REFI] - timing_now[T_XSR] - REVIEW_T1_STAY_TCK;
+  window_high = longint'(last_bank) * timing_now[T_REFI] / NUM_BANKS;
+  request_pos = REVIEW_T1_SRE_TCK - REVIEW_T1_LEAD_TCK;
+  reached     = 0;
+  served      = 0;
+
+  for (int attempt = 0; attempt < REVIEW_T1_ATTEMPTS; attempt++) begin
+    longint unsigned start;
+    longint unsigned sre_tck;
+    longint unsigned srx_tck;
+    longint unsigned sre_count;
+    int              debt_at_request;
+    int              debt_at_sre;
+    int              index;
+    bit              seen;
+
+    // Wait for an interval where bank 15 owes the entry limit plus one at the device
+    start = cycle;
+    do begin
+      review_wait_pos(request_pos);
+      debt_at_request = bank_debt[0][last_bank];
+      if (debt_at_request < int'(REVIEW_T1_POSTPONE) - 1) wait_cycles(64);
+    end while (debt_at_request < int'(REVIEW_T1_POSTPONE) - 1 &&
+               cycle - start < REVIEW_T1_INTERVALS * timing_now[T_REFI] / 2);
+
+    sre_count = ddr_sre[0];
+    set_ref_ctrl(ref_value | (32'(1) << REF_SR_REQ_BIT), from, to);
+    start = cycle;
+    while (ddr_sre[0] == sre_count && cycle - start < 2 * timing_now[T_REFI]) @(posedge clk);
+    if (ddr_sre[0] == sre_count) begin
+      fail($sformatf(
+           "%s: attempt %0d, request written at %0d tCK into the interval was not served in %0d cycles",
+           name,
+           attempt,
+           request_pos,
+           cycle - start
+           ));
+      set_ref_ctrl(ref_value, from, to);
+      continue;
+    end
+    served++;
+    index       = find_event(0, CMD_SRE, from);
+    sre_tck     = review_tck_of(power_events[0][index].cycle);
+    debt_at_sre = power_events[0][index].debt[last_bank];
+    if (review_interval_pos(
+            sre_tck
+        ) > window_low && review_interval_pos(
+            sre_tck
+        ) < window_high && debt_at_sre >= int'(REVIEW_T1_POSTPONE) - 1)
+      reached++;
+    $display(
+        "%s: attempt %0d, request at %0d tCK into the interval with bank %0d owing %0d, SRE at %0d tCK into the interval, %0d cycles later, bank %0d owing %0d",
+        name, attempt, review_interval_pos(review_tck_of(to)), last_bank, debt_at_request,
+        review_interval_pos(sre_tck), power_events[0][index].cycle - to, last_bank, debt_at_sre);
+
+    // Stay, exit, and let the channel run past two boundaries
+    review_wait_tck(sre_tck + REVIEW_T1_STAY_TCK);
+    set_ref_ctrl(ref_value, from, to);
+    wait_every_channel(CMD_SRX, from, 4000, seen);
+    if (!seen) fail($sformatf("%s: attempt %0d, self-refresh not left", name, attempt));
+    srx_tck = ddr_tck[0];
+    $display("%s: attempt %0d, stay of %0d tCK, bank %0d owing %0d after SRX", name, attempt,
+             srx_tck - sre_tck, last_bank, bank_debt[0][last_bank]);
+    review_wait_tck(srx_tck + 2 * timing_now[T_REFI]);
+    run_jobs('{new_spec(0, 4, 8, 16, 1'b1)});
+    wait_jobs();
+
+    // An entry that landed late moves the next request earlier
+    if (review_interval_pos(
+            sre_tck
+        ) >= REVIEW_T1_SRE_TCK && review_interval_pos(
+            sre_tck
+        ) < REVIEW_T1_SRE_TCK + 200 && request_pos > 2600)
+      request_pos -= review_interval_pos(sre_tck) - REVIEW_T1_SRE_TCK + 8;
+  end
+
+  $display(
+      "%s: %0d of %0d requests served, %0d entries between %0d and %0d tCK with bank %0d owing %0d",
+      name, served, REVIEW_T1_ATTEMPTS, reached, window_low, window_high, last_bank,
+      REVIEW_T1_POSTPONE - 1);
+  review_device_peaks(name);
+  if (reached == 0) begin
+    $display("%s: note: no entry landed in the window with bank %0d owing %0d", name, last_bank,
+             REVIEW_T1_POSTPONE - 1);
+  end
+  power_log_on = 1'b0;
+endtask
+
+// ==========================================================================
+// T5. Round-robin refresh after a self-refresh stay
+// ==========================================================================
+// Idle channel, so every refresh should come right at its bank's staggered
+// accrual. The ledger's interval starts at the end of the init sequence,
+// which lies up to INIT_SLACK after the device's own count starts, and the
+// accrual timer stands still from SRE to SRX.
+localparam int unsigned REVIEW_T5_SRE_TCK = 800;
+localparam int unsigned REVIEW_T5_STAY = 700;
+localparam int unsigned REVIEW_T5_SLACK_TCK = 2 * INIT_SLACK + 64;
+localparam int unsigned REVIEW_T5_INTERVALS = 3;
+
+task automatic test_review_t5_rr_exit();
+  string                  name;
+  logic            [31:0] ref_value;
+  logic            [31:0] postponed;
+  logic            [31:0] forced;
+  logic            [31:0] owed;
+  longint unsigned        from;
+  longint unsigned        to;
+  longint unsigned        sre_cycle;
+  longint unsigned        sre_tck;
+  longint unsigned        srx_tck;
+  longint unsigned        check_from;
+  longint unsigned        check_to;
+  longint unsigned        sre_count;
+  int                     late;
+  int                     checked;
+  bit                     seen;
+  name = "review T5, round-robin order after self-refresh";
+  timing_set.delete();
+  ref_value = ref_ctrl_value(1'b1, REF_ROUND, 8, 0, 4);
+  start_phase(ref_value);
+  power_log(1'b1);
+  add_table(0, 34'h0010_0000, 1024, 128);
+  enable_engine();
+  run_jobs('{new_spec(0, 8, 8, 16, 1'b1)});
+  wait_jobs();
+  wait_cycles(timing_now[T_REFI] / 2);
+
+  // Counters from here, then the request with banks 0 to 4 refreshed
+  reg_write(REG_CTRL, (32'(1) << CTRL_ENABLE) | (32'(1) << CTRL_CLEAR));
+  review_wait_pos(REVIEW_T5_SRE_TCK);
+  sre_count = ddr_sre[0];
+  set_ref_ctrl(ref_value | (32'(1) << REF_SR_REQ_BIT), from, to);
+  while (ddr_sre[0] == sre_count && cycle - to < timing_now[T_REFI]) @(posedge clk);
+  if (ddr_sre[0] == sre_count) fail($sformatf("%s: request not served", name));
+  sre_cycle = cycle;
+  $display("%s: SRE at %0d tCK into the interval", name, review_interval_pos(ddr_tck[0]));
+  wait_cycles(REVIEW_T5_STAY);
+  set_ref_ctrl(ref_value, from, to);
+  wait_every_channel(CMD_SRX, from, 4000, seen);
+  if (!seen) fail($sformatf("%s: self-refresh not left", name));
+  sre_tck = review_tck_of(power_events[0][find_event(0, CMD_SRE, sre_cycle-8)].cycle);
+  srx_tck = review_tck_of(power_events[0][find_event(0, CMD_SRX, from)].cycle);
+  $display("%s: SRX at %0d tCK into the interval, %0d tCK after SRE", name, review_interval_pos(
+           srx_tck), srx_tck - sre_tck);
+
+  // Every accrual after the exit refresh is met by its REFPB
+  check_from = srx_tck + timing_now[T_XSR] + timing_now[T_RFCAB] + REVIEW_T5_SLACK_TCK;
+  check_to   = srx_tck + REVIEW_T5_INTERVALS * timing_now[T_REFI];
+  review_wait_tck(check_to + REVIEW_T5_SLACK_TCK);
+  late    = 0;
+  checked = 0;
+  for (longint unsigned n = 0; n < 64; n++) begin
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      longint unsigned accrual;
+      bit              met;
+      accrual = longint'(ddr_mrw_tck[0]) + n * timing_now[T_REFI] +
+          longint'(b) * timing_now[T_REFI] / NUM_BANKS;
+      if (accrual <= sre_tck) continue;
+      accrual += srx_tck - sre_tck;
+      if (accrual < check_from || accrual > check_to) continue;
+      checked++;
+      met = 1'b0;
+      for (int i = 0; i < power_events[0].size(); i++) begin
+        longint unsigned at;
+        at = review_tck_of(power_events[0][i].cycle);
+        if (power_events[0][i].cmd == CMD_REFPB && power_events[0][i].bank == b &&
+              at + 8 >= accrual && at <= accrual + REVIEW_T5_SLACK_TCK)
+          met = 1'b1;
+      end
+      if (!met) begin
+        int next;
+        next = -1;
+        for (int i = 0; i < power_events[0].size(); i++) begin
+          if (next < 0 && power_events[0][i].cmd == CMD_REFPB && power_events[0][i].bank == b &&
+                review_tck_of(
+                  power_events[0][i].cycle
+              ) + 8 >= accrual)
+            next = i;
+        end
+        late++;
+        fail($sformatf(
+             "%s: bank %0d accrues at %0d tCK after SRX and its REFPB came %0d tCK later",
+             name,
+             b,
+             accrual - srx_tck,
+             (next < 0) ? -1 : longint'(review_tck_of(
+                 power_events[0][next].cycle
+             )) - longint'(accrual)
+             ));
+      end
+    end
+  end
+  $display("%s: %0d accruals checked, %0d without a REFPB within %0d tCK", name, checked, late,
+           REVIEW_T5_SLACK_TCK);
+  if (checked == 0) fail($sformatf("%s: no accrual in the checked span", name));
+
+  // Counters since the clear
+  chan_read(0, CNT_POSTPONED, postponed);
+  chan_read(0, CNT_FORCED, forced);
+  $display("%s: %0d postponed, %0d forced since the clear", name, postponed, forced);
+  if (postponed != 0) fail($sformatf("%s: %0d refreshes postponed", name, postponed));
+  if (forced != 0) fail($sformatf("%s: %0d refreshes forced", name, forced));
+  for (int b = 0; b < NUM_BANKS; b++) begin
+    chan_read(0, CNT_MAX_LAG + 4 * b, owed);
+    if (owed > 1) fail($sformatf("%s: bank %0d owed %0d at most, above one", name, b, owed));
+  end
+  review_device_peaks(name);
+  run_jobs('{new_spec(0, 4, 8, 16, 1'b1)});
+  wait_jobs();
+  compare_refresh_counters();
+  power_log_on = 1'b0;
+endtask
+
+// ==========================================================================
+// T2. Watermark drains against a read queue past the age cap
+// ==========================================================================
+// Refresh is off, so the scheduling bound applies to every read, and the
+// device's lag check is off with it. Updates go to rows 1024 and up, which
+// no job reads, and each round tops the write queue up to the high
+// watermark and waits for the drain to the low one. RDs inside a drain are
+// allowed only as the rest of the piece in progress at its first WR, or in
+// a drain where the hold count can have reached the drain hold. The count
+// is taken from the PHY as the drain cycles since the last broken drain,
+// each widened by REVIEW_T2_DRAIN_EDGE for the cycles around its WRs, so it
+// never falls short of the scheduler's own count. A drain right after a
+// broken one may still serve the reads marked at the expiry.
+localparam int unsigned REVIEW_T2_DRAIN_EDGE = 24;
+localparam int unsigned REVIEW_T2_ROUNDS = 24;
+localparam int unsigned REVIEW_T2_JUDGED = 5;
+localparam int unsigned REVIEW_T2_ROUND_WAIT = 20_000;
+localparam int unsigned REVIEW_T2_PIECE_BURSTS = 9;
+localparam int unsigned REVIEW_T2_RETURN = 16;
+localparam int unsigned REVIEW_T2_HIGH = 48;
+localparam int unsigned REVIEW_T2_LOW = 16;
+
+task automatic test_review_t2_drain_repeat();
+  string           name;
+  table_info       t;
+  int unsigned     pool         [$];
+  job_spec         specs        [$];
+  longint unsigned posted;
+  longint unsigned writes_start;
+  longint unsigned drain_cycles;
+  longint unsigned since_cut;
+  longint unsigned hold;
+  longint unsigned piece_tck;
+  longint unsigned write_tck;
+  longint unsigned service;
+  int              expired;
+  bit              prev_cut;
+  longint unsigned bound;
+  longint unsigned log_start;
+  int unsigned     next_row;
+  int              judged;
+  int              cut;
+  int              aged;
+  int              over;
+  int              returned;
+  name = "review T2, repeated watermark drains against aged reads";
+  timing_set.delete();
+  start_phase(ref_ctrl_value(1'b0, REF_ALL_BANK, 8, 8, 4));
+  device_timing(T_REFI, LAG_OFF_TCK);
+  reg_write(REG_SCHED_WMARK, (32'(REVIEW_T2_LOW) << 8) | 32'(REVIEW_T2_HIGH));
+  add_table(0, 34'h0010_0000, 2048, 128);
+  t = tables[0];
+  enable_engine();
+  for (int r = 0; r < 1024; r++) pool.push_back(r);
+  for (int i = 0; i < 3; i++) begin
+    specs.push_back(new_spec(0, 64, 32, 64, i[0]));
+    specs[i].row_pool = pool;
+  end
+  run_jobs(specs);
+  while (ddr_reads[0] < 2000) wait_cycles(16);
+
+  hold = 8 * WQ_DEPTH;
+  // Wait bound with refresh off, so its refresh term is zero
+  piece_tck = timing_now[T_RCD] + (REVIEW_T2_PIECE_BURSTS - 1) * timing_now[T_CCD_L] +
+      timing_now[T_RTP];
+  piece_tck = (piece_tck > timing_now[T_RAS]) ? piece_tck : timing_now[T_RAS];
+  piece_tck += timing_now[T_RP];
+  piece_tck = (piece_tck > timing_now[T_RC]) ? piece_tck : timing_now[T_RC];
+  write_tck = timing_now[T_RCD] + timing_now[T_WR];
+  write_tck = (write_tck > timing_now[T_RAS]) ? write_tck : timing_now[T_RAS];
+  write_tck += timing_now[T_RP];
+  write_tck = (write_tck > timing_now[T_RC]) ? write_tck : timing_now[T_RC];
+  service = ((RQ_DEPTH + 1) * piece_tck + WQ_DEPTH * write_tck + 1) / 2 + 8;
+  bound = 256 + service + hold;
+  $display("%s: piece miss %0d tCK, write miss %0d tCK, service %0d, wait bound %0d cycles", name,
+           piece_tck, write_tck, service, bound);
+  drain_cycles = 0;
+  since_cut    = 0;
+  expired      = 0;
+  prev_cut     = 1'b0;
+  judged       = 0;
+  cut          = 0;
+  next_row     = 1024;
+  posted       = 0;
+  writes_start = ddr_writes[0];
+  log_start    = latency_log.size();
+  review_columns.delete();
+  review_log_on = 1'b1;
+
+  for (int round = 0; round < REVIEW_T2_ROUNDS; round++) begin
+    longint unsigned                  addr         [ $];
+    logic            [         255:0] data         [ $];
+    logic            [          31:0] strb         [ $];
+    byte unsigned                     bytes        [];
+    longint unsigned                  queued;
+    longint unsigned                  target;
+    int                               mark;
+    int                               first;
+    int                               last;
+    int                               writes;
+    int                               foreign;
+    int                               continued;
+    logic            [ROB_LINE_W-1:0] chain;
+    bit                               after_expiry;
+
+    // Top the queue up to the high watermark
+    if (jobs_checked == jobs.size()) begin
+      fail($sformatf("%s: the jobs ended before round %0d", name, round));
+      break;
+    end
+    mark   = review_columns.size();
+    queued = posted - (ddr_writes[0] - writes_start);
+    while (queued + addr.size() < REVIEW_T2_HIGH) begin
+      random_record(t.dim, bytes);
+      for (int k = 0; k < t.bursts && queued + addr.size() < REVIEW_T2_HIGH; k++) begin
+        logic [255:0] beat;
+        for (int i = 0; i < 32; i++) beat[8*i+:8] = bytes[32*k+i];
+        addr.push_back(t.base + 32 * (longint'(next_row) * t.stride + k));
+        data.push_back(beat);
+        strb.push_back('1);
+      end
+      next_row = (next_row == t.rows - 1) ? 1024 : next_row + 1;
+    end
+    posted += addr.size();
+    window_beats(addr, data, strb, t.bursts);
+    u_win.wait_idle();
+
+    // Wait for the drain down to the low watermark
+    target = posted - REVIEW_T2_LOW;
+    while (ddr_writes[0] - writes_start < target && cycle - review_columns[mark].cycle <
+           REVIEW_T2_ROUND_WAIT)
+    @(posedge clk);
+    if (ddr_writes[0] - writes_start < target) begin
+      fail($sformatf(
+           "%s: round %0d, the write queue was not drained to %0d in %0d cycles",
+           name,
+           round,
+           REVIEW_T2_LOW,
+           REVIEW_T2_ROUND_WAIT
+           ));
+      break;
+    end
+    wait_cycles(2);
+
+    // The drain at the PHY: from its first WR to the WR that reaches the low watermark
+    first  = -1;
+    last   = -1;
+    writes = 0;
+    for (int i = mark; i < review_columns.size() && last < 0; i++) begin
+      if (review_columns[i].cmd == CMD_WR) begin
+        if (first < 0) first = i;
+        writes++;
+        if (writes == int'(REVIEW_T2_HIGH - REVIEW_T2_LOW)) last = i;
+      end
+    end
+    if (first < 0 || last < 0) begin
+      fail($sformatf(
+           "%s: round %0d, drain of %0d WRs not found at the PHY",
+           name,
+           round,
+           REVIEW_T2_HIGH - REVIEW_T2_LOW
+           ));
+      continue;
+    end
+    foreign   = 0;
+    continued = 0;
+    chain     = '0;
+    for (int i = first - 1; i >= mark; i--) begin
+      if (review_columns[i].cmd == CMD_RD) begin
+        chain = review_columns[i].tag;
+        break;
+      end
+    end
+    for (int i = first; i <= last; i++) begin
+      if (review_columns[i].cmd != CMD_RD) continue;
+      if (foreign == 0 && continued < int'(REVIEW_T2_PIECE_BURSTS) - 1 &&
+            review_columns[i].tag == ROB_LINE_W'(chain + 1)) begin
+        chain = review_columns[i].tag;
+        continued++;
+      end else begin
+        foreign++;
+      end
+    end
+    after_expiry = drain_cycles >= hold || expired != 0;
+    drain_cycles += review_columns[last].cycle - review_columns[first].cycle + 1;
+    since_cut += review_columns[last].cycle - review_columns[first].cycle + 1 +
+        REVIEW_T2_DRAIN_EDGE;
+    $display(
+        "%s: round %0d, drain of %0d WRs over %0d cycles from cycle %0d, %0d other RDs inside, %0d drain cycles so far",
+        name, round, writes, review_columns[last].cycle - review_columns[first].cycle + 1,
+        review_columns[first].cycle, foreign, drain_cycles);
+    if (after_expiry) judged++;
+    if (foreign != 0 && since_cut < hold && !prev_cut) begin
+      cut++;
+      fail($sformatf(
+           "%s: round %0d, drain broken by %0d RDs before its %0d WRs, at most %0d drain cycles since the last broken drain",
+           name,
+           round,
+           foreign,
+           REVIEW_T2_HIGH - REVIEW_T2_LOW,
+           since_cut
+           ));
+    end
+    if (foreign != 0) begin
+      expired++;
+      since_cut = 0;
+    end
+    prev_cut = foreign != 0;
+  end
+  review_log_on = 1'b0;
+  $display("%s: %0d drains judged after the first expiry, %0d broken early, %0d broken in all",
+           name, judged, cut, expired);
+  if (judged < int'(REVIEW_T2_JUDGED))
+    fail($sformatf(
+         "%s: only %0d drains after the hold's expiry, %0d needed", name, judged, REVIEW_T2_JUDGED
+         ));
+
+  // Read waits over the rounds, against the scheduling bound
+  wait_jobs(2_000_000);
+  aged     = 0;
+  over     = 0;
+  returned = 0;
+  for (int i = int'(log_start); i < latency_log.size(); i++) begin
+    if (latency_log[i].channel != 0) continue;
+    returned++;
+    if (latency_log[i].elapsed > 256 + REVIEW_T2_RETURN) aged++;
+    if (latency_log[i].elapsed > bound + REVIEW_T2_RETURN) begin
+      over++;
+      if (over <= 4) begin
+        fail($sformatf(
+             "%s: piece returned in cycle %0d after %0d cycles, bound %0d plus %0d for the return",
+             name,
+             latency_log[i].cycle,
+             latency_log[i].elapsed,
+             bound,
+             REVIEW_T2_RETURN
+             ));
+      end
+    end
+  end
+  $display("%s: %0d pieces returned, %0d past the age cap, %0d past the bound of %0d", name,
+           returned, aged, over, bound);
+  if (over > 4) fail($sformatf("%s: %0d pieces past the bound in all", name, over));
+  if (aged == 0)
+    fail($sformatf("%s: no piece waited past the age cap, so the case was not reached", name));
+endtask
+
+// ==========================================================================
+// Selection
+// ==========================================================================
+task automatic run_review_test(string name);
+  case (name)
+    "review_t1_srx_bank15":   test_review_t1_srx_bank15();
+    "review_t5_rr_exit":      test_review_t5_rr_exit();
+    "review_t2_drain_repeat": test_review_t2_drain_repeat();
+    default:                  $fatal(1, "unknown test %s", name);
+  endcase
+endtask

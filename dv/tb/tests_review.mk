@@ -1,0 +1,27 @@
+# ============================================================================
+# tests_review.mk : self-refresh exit and drain repeat tests
+# ============================================================================
+
+TESTS += review_t1_srx_bank15
+review_t1_srx_bank15_FILES := dv/tb/top.f
+review_t1_srx_bank15_TOP   := tb_top
+review_t1_srx_bank15_C     := dv/model/evn_model.c
+review_t1_srx_bank15_ARGS  := +TEST=review_t1_srx_bank15
+review_t1_srx_bank15_SEED  := 61
+review_t1_srx_bank15_RANDSTATE := evn_top
+
+TESTS += review_t5_rr_exit
+review_t5_rr_exit_FILES := dv/tb/top.f
+review_t5_rr_exit_TOP   := tb_top
+review_t5_rr_exit_C     := dv/model/evn_model.c
+review_t5_rr_exit_ARGS  := +TEST=review_t5_rr_exit
+review_t5_rr_exit_SEED  := 62
+review_t5_rr_exit_RANDSTATE := evn_top
+
+TESTS += review_t2_drain_repeat
+review_t2_drain_repeat_FILES := dv/tb/top.f
+review_t2_drain_repeat_TOP   := tb_top
+review_t2_drain_repeat_C     := dv/model/evn_model.c
+review_t2_drain_repeat_ARGS  := +TEST=review_t2_drain_repeat
+review_t2_drain_repeat_SEED  := 63
+review_t2_drain_repeat_RANDSTATE := evn_top
