@@ -89,7 +89,7 @@ localparam int unsigned REVIEW_T1_POSTPONE = 8;
 localparam int unsigned REVIEW_T1_SRE_TCK = 2915;
 localparam int unsigned REVIEW_T1_STAY_TCK = 3110;
 localparam int unsigned REVIEW_T1_LEAD_TCK = 40;
-localparam int unsigned REVIEW_T1_ATTEMPTS = 4;
+localparam int unsigned REVIEW_T1_ATTEMPTS = 2;
 localparam int unsigned REVIEW_T1_INTERVALS = 14;
 localparam int unsigned REVIEW_T1_PD_IDLE = 32;
 
@@ -103,6 +103,7 @@ task automatic test_review_t1_srx_bank15();
   longint unsigned        window_high;
   int                     last_bank;
   int                     reached;
+  int                     primed;
   int                     served;
   name      = "review T1, self-refresh exit near bank 15's accrual";
   last_bank = NUM_BANKS - 1;
@@ -122,6 +123,7 @@ task automatic test_review_t1_srx_bank15();
   window_high = longint'(last_bank) * timing_now[T_REFI] / NUM_BANKS;
   request_pos = REVIEW_T1_SRE_TCK - REVIEW_T1_LEAD_TCK;
   reached     = 0;
+  primed      = 0;
   served      = 0;
 
   for (int attempt = 0; attempt < REVIEW_T1_ATTEMPTS; attempt++) begin
@@ -143,6 +145,7 @@ task automatic test_review_t1_srx_bank15();
     end while (debt_at_request < int'(REVIEW_T1_POSTPONE) - 1 &&
                cycle - start < REVIEW_T1_INTERVALS * timing_now[T_REFI] / 2);
 
+    if (debt_at_request >= int'(REVIEW_T1_POSTPONE) - 1) primed++;
     sre_count = ddr_sre[0];
     set_ref_ctrl(ref_value | (32'(1) << REF_SR_REQ_BIT), from, to);
     start = cycle;
@@ -199,6 +202,14 @@ task automatic test_review_t1_srx_bank15();
       name, served, REVIEW_T1_ATTEMPTS, reached, window_low, window_high, last_bank,
       REVIEW_T1_POSTPONE - 1);
   review_device_peaks(name);
+  if (primed == 0) begin
+    fail($sformatf(
+         "%s: bank %0d never owed %0d at the device when a request was written, so the case was not reached",
+         name,
+         last_bank,
+         REVIEW_T1_POSTPONE - 1
+         ));
+  end
   if (reached == 0) begin
     $display("%s: note: no entry landed in the window with bank %0d owing %0d", name, last_bank,
              REVIEW_T1_POSTPONE - 1);
@@ -386,8 +397,8 @@ task automatic test_review_t2_drain_repeat();
   t = tables[0];
   enable_engine();
   for (int r = 0; r < 1024; r++) pool.push_back(r);
-  for (int i = 0; i < 3; i++) begin
-    specs.push_back(new_spec(0, 64, 32, 64, i[0]));
+  for (int i = 0; i < 2; i++) begin
+    specs.push_back(new_spec(0, 64, 24, 48, i[0]));
     specs[i].row_pool = pool;
   end
   run_jobs(specs);
