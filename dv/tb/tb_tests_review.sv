@@ -389,8 +389,9 @@ endtask
 // a drain where the hold count can have reached the drain hold. The count
 // is taken from the PHY as the drain cycles since the last broken drain,
 // each widened by REVIEW_T2_DRAIN_EDGE for the cycles around its WRs, so it
-// never falls short of the scheduler's own count. A drain right after a
-// broken one may still serve the reads marked at the expiry.
+// never falls short of the scheduler's own count. One drain right after a
+// broken one may still serve the reads marked at the expiry, but not a
+// third in a row.
 localparam int unsigned REVIEW_T2_DRAIN_EDGE = 24;
 localparam int unsigned REVIEW_T2_ROUNDS = 24;
 localparam int unsigned REVIEW_T2_JUDGED = 5;
@@ -414,7 +415,7 @@ task automatic test_review_t2_drain_repeat();
   longint unsigned write_tck;
   longint unsigned service;
   int              expired;
-  bit              prev_cut;
+  int              cut_run;
   longint unsigned bound;
   longint unsigned log_start;
   int unsigned     next_row;
@@ -457,7 +458,7 @@ task automatic test_review_t2_drain_repeat();
   drain_cycles = 0;
   since_cut    = 0;
   expired      = 0;
-  prev_cut     = 1'b0;
+  cut_run      = 0;
   judged       = 0;
   cut          = 0;
   next_row     = 1024;
@@ -570,7 +571,7 @@ task automatic test_review_t2_drain_repeat();
         name, round, writes, review_columns[last].cycle - review_columns[first].cycle + 1,
         review_columns[first].cycle, foreign, drain_cycles);
     if (after_expiry) judged++;
-    if (foreign != 0 && since_cut < hold && !prev_cut) begin
+    if (foreign != 0 && since_cut < hold && cut_run != 1) begin
       cut++;
       fail($sformatf(
            "%s: round %0d, drain broken by %0d RDs before its %0d WRs, at most %0d drain cycles since the last broken drain",
@@ -585,7 +586,7 @@ task automatic test_review_t2_drain_repeat();
       expired++;
       since_cut = 0;
     end
-    prev_cut = foreign != 0;
+    cut_run = (foreign != 0) ? cut_run + 1 : 0;
   end
   review_log_on = 1'b0;
   $display("%s: %0d drains judged after the first expiry, %0d broken early, %0d broken in all",
