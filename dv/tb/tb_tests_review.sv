@@ -88,7 +88,7 @@ localparam int unsigned REVIEW_T1_POSTPONE = 8;
 localparam int unsigned REVIEW_T1_SRE_TCK = 2915;
 localparam int unsigned REVIEW_T1_STAY_TCK = 3110;
 localparam int unsigned REVIEW_T1_LEAD_TCK = 40;
-localparam int unsigned REVIEW_T1_ATTEMPTS = 2;
+localparam int unsigned REVIEW_T1_ATTEMPTS = 3;
 localparam int unsigned REVIEW_T1_INTERVALS = 14;
 
 task automatic test_review_t1_srx_bank15();
@@ -132,7 +132,7 @@ task automatic test_review_t1_srx_bank15();
   primed      = 0;
   served      = 0;
 
-  for (int attempt = 0; attempt < REVIEW_T1_ATTEMPTS && primed == 0; attempt++) begin
+  for (int attempt = 0; attempt < REVIEW_T1_ATTEMPTS && reached == 0; attempt++) begin
     longint unsigned start;
     longint unsigned sre_tck;
     longint unsigned srx_tck;
@@ -143,7 +143,7 @@ task automatic test_review_t1_srx_bank15();
     bit              seen;
 
     // Wait for an interval where bank 15 owes the entry limit plus one at the device
-    begin
+    if (jobs_checked == jobs.size()) begin
       job_spec busy;
       busy          = new_spec(0, 40, 16, 32, 1'b1);
       busy.row_pool = bank_rows;
@@ -197,21 +197,20 @@ task automatic test_review_t1_srx_bank15();
     $display("%s: attempt %0d, stay of %0d tCK, bank %0d owing %0d after SRX", name, attempt,
              srx_tck - sre_tck, last_bank, bank_debt[0][last_bank]);
     review_wait_tck(srx_tck + 2 * timing_now[T_REFI]);
-    wait_jobs(1_000_000);
 
-    // An entry that landed late moves the next request earlier
-    if (review_interval_pos(
-            sre_tck
-        ) >= REVIEW_T1_SRE_TCK && review_interval_pos(
-            sre_tck
-        ) < REVIEW_T1_SRE_TCK + 200 && request_pos > 2600)
-      request_pos -= review_interval_pos(sre_tck) - REVIEW_T1_SRE_TCK + 8;
+    // The next request goes earlier by the time this entry took
+    begin
+      longint unsigned taken;
+      taken = sre_tck - review_tck_of(to);
+      request_pos = (taken < 1000) ? REVIEW_T1_SRE_TCK - taken : REVIEW_T1_SRE_TCK - 1000;
+    end
   end
 
   $display(
       "%s: %0d of %0d requests served, %0d entries between %0d and %0d tCK with bank %0d owing %0d",
       name, served, REVIEW_T1_ATTEMPTS, reached, window_low, window_high, last_bank,
       REVIEW_T1_POSTPONE - 1);
+  wait_jobs(1_000_000);
   review_device_peaks(name);
   if (primed == 0) begin
     fail($sformatf(
