@@ -136,6 +136,7 @@ task automatic test_review_t1_srx_bank15();
     longint unsigned start;
     longint unsigned sre_tck;
     longint unsigned srx_tck;
+    longint unsigned request_tck;
     longint unsigned sre_count;
     int              debt_at_request;
     int              debt_at_sre;
@@ -160,6 +161,7 @@ task automatic test_review_t1_srx_bank15();
     if (debt_at_request >= int'(REVIEW_T1_POSTPONE) - 1) primed++;
     sre_count = ddr_sre[0];
     set_ref_ctrl(ref_value | (32'(1) << REF_SR_REQ_BIT), from, to);
+    request_tck = review_tck_of(to);
     start = cycle;
     while (ddr_sre[0] == sre_count && cycle - start < 2 * timing_now[T_REFI]) @(posedge clk);
     if (ddr_sre[0] == sre_count) begin
@@ -201,7 +203,7 @@ task automatic test_review_t1_srx_bank15();
     // The next request goes earlier by the time this entry took
     begin
       longint unsigned taken;
-      taken = sre_tck - review_tck_of(to);
+      taken = sre_tck - request_tck;
       request_pos = (taken < 1000) ? REVIEW_T1_SRE_TCK - taken : REVIEW_T1_SRE_TCK - 1000;
     end
   end
