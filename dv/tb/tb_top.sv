@@ -491,6 +491,7 @@ module tb_top
   `include "tb_tests_gaps.sv"
   `include "tb_tests_drain.sv"
   `include "tb_tests_exit.sv"
+  `include "tb_tests_review.sv"
   `include "tb_cover.sv"
 
   // ==========================================================================
@@ -631,7 +632,7 @@ module tb_top
       "drain_aged":       test_drain_aged();
       "drain_rate":       test_drain_rate();
       "race_old":         test_race_old();
-      default:            $fatal(1, "unknown test %s", test_name);
+      default:            run_review_test(test_name);
     endcase
     finish_test();
   end
