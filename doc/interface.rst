@@ -428,15 +428,28 @@ keeps rising in self-refresh, where the device refreshes every bank once for
 each full tREFI since SRE, so a stay shorter than tREFI may hold no refresh. A
 debt above 8 is a missed deadline.
 
-Self-refresh and power-down follow the rules below. Entry is allowed only when
-every bank owes at most the postpone limit minus two and no forced refresh is
-pending. A self-refresh request takes precedence over every refresh that is
-not forced, so the manager refreshes only the banks above the postpone limit
-minus two and then enters, with the other banks still owing what they owe. The
-ledger does not accrue from the cycle after SRE through the SRX cycle.
-Power-down is entered after REF_IDLE's idle time with no queued work and is
-left on new work, on a self-refresh request, and as soon as any bank owes the
-postpone limit minus one. The ledger keeps accruing in power-down.
+Self-refresh and power-down follow the rules below. Power-down entry is
+allowed only when every bank owes at most the postpone limit minus two and no
+forced refresh is pending. Self-refresh entry has the same condition, except
+that in per-bank modes a bank that has not yet accrued in the current interval
+counts as owing one more. The interval starts at the accrual of bank 0, and
+the device's tREFI boundary can fall before such a bank's own accrual, so the
+device can owe it one more than the ledger shows. With 16 banks and a tREFI of
+3120 tCK, for example, bank 15 counts one more from the accrual of bank 0 until
+its own accrual 2925 tCK later. A self-refresh request takes precedence over
+every refresh that is not forced, so the manager refreshes only the banks above
+the entry level, counted in this way, and then enters, with the other banks
+still owing what they owe. A request is not served when the postpone limit
+plus the pull-in limit is less than two in all-bank mode or less than three in
+per-bank modes.
+
+The accrual timer stops from the cycle after SRE through the SRX cycle and
+then resumes where it stood. The ledger therefore does not accrue in
+self-refresh, and the next bank to accrue after SRX is the bank that was next
+at SRE. Power-down is entered after REF_IDLE's idle time with no queued work
+and is left on new work, on a self-refresh request, and as soon as any bank
+owes the postpone limit minus one. The ledger and its timer keep running in
+power-down, so a bank that has not yet accrued needs no extra count there.
 
 Each self-refresh exit (SRX) adds one owed refresh to every bank, because the
 device's own refresh timer is not visible and a short stay may hold no
@@ -449,11 +462,14 @@ flag. Queued work, a self-refresh request, a power-down and a forced refresh
 of any bank all wait for it. The exit refresh pays one for every bank as any
 REFAB does, so each bank owes what it owed at SRE plus the accruals since SRX.
 A bank that reaches the postpone limit between SRX and the exit refresh (one
-that entered at the limit minus two and accrued during tXSR) is forced, and it
-is paid by the exit refresh with no REFPB or PREAB of its own. The exit
-refresh counts as a forced refresh only when a bank is at the postpone limit
-as it is issued. In round-robin mode the bank order is left where it stood. A
-channel whose refresh is disabled owes no exit refresh.
+that had already accrued in its interval, entered at the limit minus two and
+accrues again during tXSR) is forced, and it is paid by the exit refresh with
+no REFPB or PREAB of its own. The exit refresh counts as a forced refresh only
+when a bank is at the postpone limit as it is issued. In round-robin mode the
+bank order then moves past every bank that owes nothing, one bank per cycle,
+until it reaches a bank that owes a refresh or the next bank to accrue, so
+each bank is again refreshed as soon as its refresh accrues. A channel whose
+refresh is disabled owes no exit refresh.
 
 7.5 Init sequence
 -----------------
