@@ -126,6 +126,8 @@ module evn_refresh
   logic                  mode_all;
   logic                  mode_round;
   logic  [NUM_BANKS-1:0] accrue;
+  logic  [NUM_BANKS-1:0] behind;
+  logic  [NUM_BANKS-1:0] next_accrue;
   owed_t [NUM_BANKS-1:0] owed;
   logic                  lag;
 
@@ -147,6 +149,8 @@ module evn_refresh
       .i_paid     (paid),
       .i_exit_self(self_exit),
       .o_accrue   (accrue),
+      .o_behind   (behind),
+      .o_next     (next_accrue),
       .o_owed     (owed),
       .o_lag      (lag)
   );
@@ -188,6 +192,7 @@ module evn_refresh
   logic                   accrue_r;
   logic                   fallback_r;
   logic                   power_ok_r;
+  logic                   self_ok_r;
   logic                   power_exit_r;
   logic   [  COUNT_W-1:0] forced_count;
 
@@ -213,23 +218,32 @@ module evn_refresh
       accrue_r     <= 1'b0;
       fallback_r   <= 1'b0;
       power_ok_r   <= 1'b0;
+      self_ok_r    <= 1'b0;
       power_exit_r <= 1'b0;
     end else begin
       logic all_low;
+      logic self_low;
       logic any_high;
       all_low  = 1'b1;
+      self_low = 1'b1;
       any_high = 1'b0;
       for (int b = 0; b < NUM_BANKS; b++) begin
+        logic at_entry;
+        logic over_entry;
+        at_entry   = level_t'(owed[b]) >= enter_level;
+        over_entry = level_t'(owed[b]) > enter_level;
         forced_r[b] <= run && (level_t'(owed[b]) >= force_level);
         due_r[b]    <= run && (level_t'(owed[b]) >= level_t'(1));
         pull_r[b]   <= run && (level_t'(owed[b]) > floor_level);
-        high_r[b]   <= run && (level_t'(owed[b]) >= exit_level);
-        all_low  = all_low && (level_t'(owed[b]) <= enter_level);
+        high_r[b]   <= run && (behind[b] ? at_entry : over_entry);
+        all_low  = all_low && !over_entry;
+        self_low = self_low && !(behind[b] ? at_entry : over_entry);
         any_high = any_high || (level_t'(owed[b]) >= exit_level);
       end
       fallback_r   <= run && (mode_all ? (forced_count != '0)
                                        : (32'(forced_count) > 32'(i_cfg.fallback_threshold)));
       power_ok_r <= run && all_low && (forced_count == '0);
+      self_ok_r <= run && self_low && (forced_count == '0);
       power_exit_r <= any_high;
       accrue_r <= |accrue;
     end
@@ -258,12 +272,13 @@ module evn_refresh
     end
   end
 
-  // Entry needs every bank at or below the postpone limit less two, which
-  // the pull-in floor rules out when the two limits add up to less than two.
-  // Such a request is not served, so it must not hold refreshes back.
+  // Entry needs every bank at or below the postpone limit less two, and a
+  // bank behind its accrual one lower, which the pull-in floor rules out when
+  // the two limits add up to less than two, or three in per-bank modes. Such
+  // a request is not served, so it must not hold refreshes back.
   assign self_req = i_cfg.sr_request || ((i_cfg.sr_idle != '0) && (idle_r >= i_cfg.sr_idle));
   assign self_reach = ({1'b0, i_cfg.postpone_limit} + {1'b0, i_cfg.pullin_limit})
-                      >= (LIMIT_W + 1)'(2);
+                      >= (mode_all ? (LIMIT_W + 1)'(2) : (LIMIT_W + 1)'(3));
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -282,7 +297,7 @@ module evn_refresh
   // ==========================================================================
   // The pick is a tree of owed-count compares. Ties go to the lower bank.
   // Under a self-refresh request only the banks above the entry level are
-  // candidates.
+  // candidates, where a bank behind its accrual counts one more.
   logic [ NUM_BANKS-1:0] candidate;
   logic [ NUM_BANKS-1:0] forced_candidate;
   logic                  pick_valid_r;
@@ -352,6 +367,7 @@ module evn_refresh
   logic       [           1:0] settle_nxt;
   logic       [BANK_IDX_W-1:0] round_r;
   logic       [BANK_IDX_W-1:0] round_nxt;
+  logic                        catch_r;
   logic                        start_forced;
   logic                        want_self;
   logic                        want_down;
@@ -367,7 +383,7 @@ module evn_refresh
   assign all_pull = &pull_r;
   assign any_open = |open_r;
   assign any_busy = |i_bank_busy;
-  assign want_self = power_ok_r && self_go_r;
+  assign want_self = self_ok_r && self_go_r;
   assign want_down = power_ok_r && !self_go_r && (i_cfg.pd_idle != '0) && (idle_r >= i_cfg.pd_idle);
 
   // A sequence that was not forced gives way to new work until its PRE or
@@ -459,6 +475,8 @@ module evn_refresh
           kind_nxt   = KIND_ROUND;
           all_nxt    = 1'b0;
           target_nxt = round_r;
+        end else if (mode_round && catch_r && !accrue_r && !next_accrue[round_r]) begin
+          round_nxt = round_r + BANK_IDX_W'(1);
         end else if (!mode_all && !mode_round && pick_valid_r) begin
           state_nxt  = REF_CLOSE;
           kind_nxt   = due_r[pick_r] ? KIND_DUE : KIND_PULL;
@@ -547,6 +565,19 @@ module evn_refresh
     endcase
   end
 
+  // Round-robin catch-up after the exit refresh. A bank short of the next
+  // one to accrue that owes nothing was paid out of order, so the order steps
+  // past it instead of waiting a whole interval for its next accrual.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || !run || !mode_round) begin
+      catch_r <= 1'b0;
+    end else if (exit_owed_r && refab_issued) begin
+      catch_r <= 1'b1;
+    end else if (state_r == REF_IDLE && (due_r[round_r] || next_accrue[round_r])) begin
+      catch_r <= 1'b0;
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       state_r   <= REF_IDLE;
@@ -606,7 +637,7 @@ module evn_refresh
           // ledger is held from the next cycle on and must stay at the
           // entry level.
           o_ref.cmd   = CMD_SRE;
-          o_ref_valid = !any_open && power_ok_r && !accrue_r && !(|accrue);
+          o_ref_valid = !any_open && self_ok_r && !accrue_r && !(|accrue);
         end else if (all_r) begin
           o_ref.cmd   = CMD_REFAB;
           o_ref_valid = i_rdy_refab;
@@ -764,25 +795,28 @@ module evn_refresh
     level_expected_r |-> owed == {NUM_BANKS{owed[0]}});
 
   // power states against the ledger as it stands
-  logic over_entry_now;
-  logic high_now;
-  logic forced_now;
+  logic                 over_entry_now;
+  logic [NUM_BANKS-1:0] self_over_now;
+  logic                 high_now;
+  logic                 forced_now;
 
   always_comb begin
     over_entry_now = 1'b0;
     high_now       = 1'b0;
     forced_now     = 1'b0;
     for (int b = 0; b < NUM_BANKS; b++) begin
-      over_entry_now = over_entry_now || (level_t'(owed[b]) > enter_level);
-      high_now       = high_now || (level_t'(owed[b]) >= exit_level);
-      forced_now     = forced_now || (level_t'(owed[b]) >= force_level);
+      self_over_now[b] = (level_t'(owed[b]) + level_t'(behind[b])) > enter_level;
+      over_entry_now   = over_entry_now || (level_t'(owed[b]) > enter_level);
+      high_now         = high_now || (level_t'(owed[b]) >= exit_level);
+      forced_now       = forced_now || (level_t'(owed[b]) >= force_level);
     end
   end
 
-  // self-refresh entry with every bank at most the limit less two
+  // self-refresh entry with every bank at most the limit less two, one
+  // lower while behind its accrual
   a_sre_level :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_ref_valid && o_ref.cmd == CMD_SRE |-> !over_entry_now && !forced_now);
+    o_ref_valid && o_ref.cmd == CMD_SRE |-> self_over_now == '0 && !forced_now);
 
   // power-down entry with no work and no bank at the limit less one
   a_pde_level :
@@ -829,7 +863,12 @@ module evn_refresh
   a_prep_high :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_ref_valid && state_r == REF_ISSUE && kind_r == KIND_PREP
-    |-> (all_r ? over_entry_now : (level_t'(owed[target_r]) > enter_level)));
+    |-> (all_r ? over_entry_now : self_over_now[target_r]));
+
+  // the round-robin catch-up steps only past a bank that owes nothing
+  a_round_catch :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    state_r == REF_IDLE && round_nxt != round_r |-> level_t'(owed[round_r]) < level_t'(1));
 `endif
 
 endmodule

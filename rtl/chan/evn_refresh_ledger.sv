@@ -18,6 +18,8 @@ module evn_refresh_ledger
     input  logic        [NUM_BANKS-1:0]             i_paid,
     input  logic                                    i_exit_self,
     output logic        [NUM_BANKS-1:0]             o_accrue,
+    output logic        [NUM_BANKS-1:0]             o_behind,
+    output logic        [NUM_BANKS-1:0]             o_next,
     output logic signed [NUM_BANKS-1:0][OWED_W-1:0] o_owed,
     output logic                                    o_lag
 );
@@ -118,6 +120,28 @@ module evn_refresh_ledger
       end
     end
   end
+
+  // ==========================================================================
+  // Banks yet to accrue
+  // ==========================================================================
+  // In per-bank modes a bank is behind from the accrual of bank 0 until its
+  // own accrual, because the device's tREFI boundary can fall in between.
+  logic [NUM_BANKS-1:0] behind_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || !i_run || i_all_bank) begin
+      behind_r <= '0;
+    end else if (event_now) begin
+      behind_r <= ((next_bank_r == '0) ? '1 : behind_r) & ~o_accrue;
+    end
+  end
+
+  always_comb begin
+    o_next = '0;
+    o_next[next_bank_r] = 1'b1;
+  end
+
+  assign o_behind = behind_r;
 
   // ==========================================================================
   // Ledger
