@@ -317,6 +317,40 @@ module fv_refresh
   end
 
   // ==========================================================================
+  // Self-refresh entry level
+  // ==========================================================================
+  // In per-bank modes every bank but bank 0 is behind from the accrual of
+  // bank 0 until its own, and counts one more at self-refresh entry. The
+  // ledger is held in self-refresh, so the level holds for the whole stay.
+  logic        [NUM_BANKS-1:0] behind_r;
+  logic                        self_level_ok;
+  logic signed [   OWED_W+1:0] self_level;
+
+  assign self_level = $signed({2'b00, cfg.postpone_limit}) - 2;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || !(i_init_done && cfg.enable) || cfg.mode == REF_ALL_BANK) begin
+      behind_r <= '0;
+    end else if (u_refresh.accrue[0]) begin
+      behind_r <= ~NUM_BANKS'(1);
+    end else begin
+      behind_r <= behind_r & ~u_refresh.accrue;
+    end
+  end
+
+  always_comb begin
+    self_level_ok = 1'b1;
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      if (u_refresh.self_r && $signed(owed[b]) + $signed({1'b0, behind_r[b]}) > self_level) begin
+        self_level_ok = 1'b0;
+      end
+    end
+  end
+
+  ap_self_level :
+  assert property (@(posedge i_clk) !i_rst_n || !started_r || self_level_ok);
+
+  // ==========================================================================
   // Helper invariants
   // ==========================================================================
   // The checker carries the invariants of the unit's own state. The ones
@@ -351,6 +385,9 @@ module fv_refresh
       helper_ok = 1'b0;
     end
     if (u_refresh.exit_owed_r != u_check.exit_pending_r) begin
+      helper_ok = 1'b0;
+    end
+    if (u_refresh.behind != behind_r) begin
       helper_ok = 1'b0;
     end
   end
