@@ -142,10 +142,17 @@ $(BUILD)/synth/units_one_channel/unit_cells.rpt: $(SYNTH_SOURCES) tools/synth_un
 # element registers and drain buffer grow by a chunk for every 128 elements.
 # The host unit and the channel at the tested sizes are also laid out whole,
 # which covers the logic between their units.
+#
+# The pooling unit is laid out whole at one chunk too (pool), for its own
+# logic between the stages: job geometry, pair scheduler, step pipeline and
+# chunk read. Its stages cannot be left out as black boxes, because the flow
+# has no layout view of a black box and places none. The top level has no
+# block, since at one channel it holds no logic of its own: its one gate, the
+# AND of the channels' init_done bits, takes a single bit.
 PNR_CONFIG := syn/pnr/config.mk
 PNR_HOOKS  := syn/pnr/corner_report.tcl
 PNR_BLOCKS ?= rob amap load sched cmdarb refresh latency frontend fetch outwr stats pool_prep \
-              pool_in pool_acc pool_out host channel
+              pool_in pool_acc pool_out host channel pool
 
 # The reorder buffer is compared after one edge of reset, and an x of its RTL
 # may match any value. Synthesis takes the reset to be on at the start, and
@@ -183,6 +190,8 @@ pool_in_PNR_TOP    := evn_pool_in
 pool_acc_PNR_TOP   := evn_pool_acc
 pool_acc_PNR_PARAMS := MAX_CHUNKS=1
 pool_out_PNR_TOP   := evn_pool_out
+pool_PNR_TOP       := evn_pool
+pool_PNR_PARAMS    := DIM_LIMIT=128
 host_PNR_TOP       := evn_host
 host_PNR_PARAMS    := NUM_CHANNELS=1 NUM_BANKS=16 RQ_DEPTH=64 ROB_KBYTES=32 DIM_LIMIT=512
 channel_PNR_TOP    := evn_channel
