@@ -231,7 +231,8 @@ $(BUILD)/pnr/%/synth/netlist.v: $(BUILD)/pnr/%/synth/runtime.rpt ;
 # finished layout stands and an unfinished one resumes at its failed stage;
 # the flow's own synthesis results are then marked old, or the flow would
 # redo every stage. A failed layout leaves its reports missing, so the
-# summary fails on it.
+# summary fails on it. The flow's own make runs serially, because its
+# floorplan stage stops on a missing SDC when make -j hands it job slots.
 PNR_FLOW_RESULTS = $(abspath $(BUILD)/pnr/$*/flow/results/asap7/$($*_PNR_TOP)/base)
 
 $(BUILD)/pnr/%/flow.rpt: $(BUILD)/pnr/%/synth/netlist.v $(PNR_CONFIG) $(PNR_HOOKS) $(SYNTH_SDC)
@@ -247,7 +248,7 @@ $(BUILD)/pnr/%/flow.rpt: $(BUILD)/pnr/%/synth/netlist.v $(PNR_CONFIG) $(PNR_HOOK
 	  resume="-o $(PNR_FLOW_RESULTS)/1_2_yosys.v -o $(PNR_FLOW_RESULTS)/1_2_yosys.sdc"; \
 	fi; \
 	start=$$(date +%s); \
-	if ( $(call pnr_flow_cmd,$(@D)/flow,$(PNR_CONFIG),$($*_PNR_TOP),$<,$($*_PNR_UTIL)) $$resume ) \
+	if ( $(call pnr_flow_cmd,$(@D)/flow,$(PNR_CONFIG),$($*_PNR_TOP),$<,$($*_PNR_UTIL)) -j1 $$resume ) \
 	     >> $(@D)/flow.log 2>&1; then \
 	  echo "elapsed_s $$(( $$(date +%s) - start ))" > $@; \
 	  echo "layout $*: done in $$(( $$(date +%s) - start )) s"; \
