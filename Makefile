@@ -196,6 +196,9 @@ host_PNR_TOP       := evn_host
 host_PNR_PARAMS    := NUM_CHANNELS=1 NUM_BANKS=16 RQ_DEPTH=64 ROB_KBYTES=32 DIM_LIMIT=512
 channel_PNR_TOP    := evn_channel
 channel_PNR_PARAMS := NUM_BANKS=8 RQ_DEPTH=16 WQ_DEPTH=16 PART_LINES=1024
+# The channel registers its configuration at its input, so some 5,000 inputs
+# reach a register or macro pin directly and each needs hold buffers.
+channel_PNR_POST_CTS := syn/pnr/hold_repair.tcl
 
 PNR_RESULTS := $(foreach block,$(PNR_BLOCKS),$(BUILD)/pnr/$(block)/flow.rpt \
                  $(BUILD)/pnr/$(block)/eq/result.rpt)
@@ -235,8 +238,13 @@ $(BUILD)/pnr/%/synth/netlist.v: $(BUILD)/pnr/%/synth/runtime.rpt ;
 # floorplan stage stops on a missing SDC when make -j hands it job slots.
 PNR_FLOW_RESULTS = $(abspath $(BUILD)/pnr/$*/flow/results/asap7/$($*_PNR_TOP)/base)
 
-$(BUILD)/pnr/%/flow.rpt: $(BUILD)/pnr/%/synth/netlist.v $(PNR_CONFIG) $(PNR_HOOKS) $(SYNTH_SDC)
-	@inputs="$$(tail -n +2 $< | cat - $(PNR_CONFIG) $(PNR_HOOKS) $(SYNTH_SDC) | cksum) $($*_PNR_UTIL)"; \
+# A block may name a script of its own to run after clock tree synthesis
+# (NAME_PNR_POST_CTS), which joins its checksum.
+.SECONDEXPANSION:
+$(BUILD)/pnr/%/flow.rpt: $(BUILD)/pnr/%/synth/netlist.v $(PNR_CONFIG) $(PNR_HOOKS) $(SYNTH_SDC) \
+                         $$($$*_PNR_POST_CTS)
+	@inputs="$$(tail -n +2 $< | cat - $(PNR_CONFIG) $(PNR_HOOKS) $(SYNTH_SDC) | cksum) $(strip \
+	  $($*_PNR_UTIL) $(if $($*_PNR_POST_CTS),$$(cksum < $($*_PNR_POST_CTS))))"; \
 	if [ "$$inputs" = "$$(cat $(@D)/flow/inputs.sum 2>/dev/null)" ]; then \
 	  if [ -f $@ ]; then echo "layout $*: inputs unchanged"; exit 0; fi; \
 	else \
@@ -248,7 +256,8 @@ $(BUILD)/pnr/%/flow.rpt: $(BUILD)/pnr/%/synth/netlist.v $(PNR_CONFIG) $(PNR_HOOK
 	  resume="-o $(PNR_FLOW_RESULTS)/1_2_yosys.v -o $(PNR_FLOW_RESULTS)/1_2_yosys.sdc"; \
 	fi; \
 	start=$$(date +%s); \
-	if ( $(call pnr_flow_cmd,$(@D)/flow,$(PNR_CONFIG),$($*_PNR_TOP),$<,$($*_PNR_UTIL)) -j1 $$resume ) \
+	if ( $(call pnr_flow_cmd,$(@D)/flow,$(PNR_CONFIG),$($*_PNR_TOP),$<,$($*_PNR_UTIL)) -j1 \
+	       $(if $($*_PNR_POST_CTS),POST_CTS_TCL=$(abspath $($*_PNR_POST_CTS))) $$resume ) \
 	     >> $(@D)/flow.log 2>&1; then \
 	  echo "elapsed_s $$(( $$(date +%s) - start ))" > $@; \
 	  echo "layout $*: done in $$(( $$(date +%s) - start )) s"; \
