@@ -9,6 +9,9 @@
 # active-low reset, held for one edge, after which the designs are compared;
 # without it the netlist must match from every power-up state. EQCHECK_X=any
 # lets an x of the RTL (a read past the end of an array) match any value.
+# EQCHECK_BUDGET_S caps the run's wall time (1800 s by default, since the
+# channel was left undecided at 900 s on a loaded machine and proved in
+# about 630 s of a longer run).
 
 set -u -o pipefail
 
@@ -84,7 +87,7 @@ mode: replace
 golden_x: $([ "${EQCHECK_X:-}" = any ] && echo dont_care || echo free)
 coarse_cells: true
 clock: ['i_clk']
-budget_wall_s: ${EQCHECK_BUDGET_S:-900}
+budget_wall_s: ${EQCHECK_BUDGET_S:-1800}
 report_json: 'out/report.json'
 log_file: 'out/eqcheck.log'
 EOF
