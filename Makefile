@@ -166,10 +166,17 @@ $(BUILD)/synth/units_one_channel/unit_cells.rpt: $(SYNTH_SOURCES) tools/synth_un
 # element registers and drain buffer grow by a chunk for every 128 elements.
 # The host unit and the channel at the tested sizes are also laid out whole,
 # which covers the logic between their units.
+#
+# The pooling unit is laid out whole at one chunk too (pool), for its own
+# logic between the stages: job geometry, pair scheduler, step pipeline and
+# chunk read. Its stages cannot be left out as black boxes, because the flow
+# has no layout view of a black box and places none. The top level has no
+# block, since at one channel it holds no logic of its own: its one gate, the
+# AND of the channels' init_done bits, takes a single bit.
 PNR_CONFIG := syn/pnr/config.mk
 PNR_HOOKS  := syn/pnr/corner_report.tcl
 PNR_BLOCKS ?= rob amap load sched cmdarb refresh latency frontend fetch outwr stats pool_prep \
-              pool_in pool_acc pool_out host channel
+              pool_in pool_acc pool_out host channel pool
 
 # The reorder buffer is compared after one edge of reset, and an x of its RTL
 # may match any value. Synthesis takes the reset to be on at the start, and
@@ -207,10 +214,15 @@ pool_in_PNR_TOP    := evn_pool_in
 pool_acc_PNR_TOP   := evn_pool_acc
 pool_acc_PNR_PARAMS := MAX_CHUNKS=1
 pool_out_PNR_TOP   := evn_pool_out
+pool_PNR_TOP       := evn_pool
+pool_PNR_PARAMS    := DIM_LIMIT=128
 host_PNR_TOP       := evn_host
 host_PNR_PARAMS    := NUM_CHANNELS=1 NUM_BANKS=16 RQ_DEPTH=64 ROB_KBYTES=32 DIM_LIMIT=512
 channel_PNR_TOP    := evn_channel
 channel_PNR_PARAMS := NUM_BANKS=8 RQ_DEPTH=16 WQ_DEPTH=16 PART_LINES=1024
+# The channel registers its configuration at its input, so some 5,000 inputs
+# reach a register or macro pin directly and each needs hold buffers.
+channel_PNR_POST_CTS := syn/pnr/hold_repair.tcl
 
 PNR_RESULTS := $(foreach block,$(PNR_BLOCKS),$(BUILD)/pnr/$(block)/flow.rpt \
                  $(BUILD)/pnr/$(block)/eq/result.rpt)
@@ -246,11 +258,17 @@ $(BUILD)/pnr/%/synth/netlist.v: $(BUILD)/pnr/%/synth/runtime.rpt ;
 # finished layout stands and an unfinished one resumes at its failed stage;
 # the flow's own synthesis results are then marked old, or the flow would
 # redo every stage. A failed layout leaves its reports missing, so the
-# summary fails on it.
+# summary fails on it. The flow's own make runs serially, because its
+# floorplan stage stops on a missing SDC when make -j hands it job slots.
 PNR_FLOW_RESULTS = $(abspath $(BUILD)/pnr/$*/flow/results/asap7/$($*_PNR_TOP)/base)
 
-$(BUILD)/pnr/%/flow.rpt: $(BUILD)/pnr/%/synth/netlist.v $(PNR_CONFIG) $(PNR_HOOKS) $(SYNTH_SDC)
-	@inputs="$$(tail -n +2 $< | cat - $(PNR_CONFIG) $(PNR_HOOKS) $(SYNTH_SDC) | cksum) $($*_PNR_UTIL)"; \
+# A block may name a script of its own to run after clock tree synthesis
+# (NAME_PNR_POST_CTS), which joins its checksum.
+.SECONDEXPANSION:
+$(BUILD)/pnr/%/flow.rpt: $(BUILD)/pnr/%/synth/netlist.v $(PNR_CONFIG) $(PNR_HOOKS) $(SYNTH_SDC) \
+                         $$($$*_PNR_POST_CTS)
+	@inputs="$$(tail -n +2 $< | cat - $(PNR_CONFIG) $(PNR_HOOKS) $(SYNTH_SDC) | cksum) $(strip \
+	  $($*_PNR_UTIL) $(if $($*_PNR_POST_CTS),$$(cksum < $($*_PNR_POST_CTS))))"; \
 	if [ "$$inputs" = "$$(cat $(@D)/flow/inputs.sum 2>/dev/null)" ]; then \
 	  if [ -f $@ ]; then echo "layout $*: inputs unchanged"; exit 0; fi; \
 	else \
@@ -262,7 +280,8 @@ $(BUILD)/pnr/%/flow.rpt: $(BUILD)/pnr/%/synth/netlist.v $(PNR_CONFIG) $(PNR_HOOK
 	  resume="-o $(PNR_FLOW_RESULTS)/1_2_yosys.v -o $(PNR_FLOW_RESULTS)/1_2_yosys.sdc"; \
 	fi; \
 	start=$$(date +%s); \
-	if ( $(call pnr_flow_cmd,$(@D)/flow,$(PNR_CONFIG),$($*_PNR_TOP),$<,$($*_PNR_UTIL)) $$resume ) \
+	if ( $(call pnr_flow_cmd,$(@D)/flow,$(PNR_CONFIG),$($*_PNR_TOP),$<,$($*_PNR_UTIL)) -j1 \
+	       $(if $($*_PNR_POST_CTS),POST_CTS_TCL=$(abspath $($*_PNR_POST_CTS))) $$resume ) \
 	     >> $(@D)/flow.log 2>&1; then \
 	  echo "elapsed_s $$(( $$(date +%s) - start ))" > $@; \
 	  echo "layout $*: done in $$(( $$(date +%s) - start )) s"; \
