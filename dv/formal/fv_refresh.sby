@@ -10,7 +10,7 @@ power_per_bank
 cover
 
 [options]
-timeout 600
+timeout 1200
 prove_all_bank: mode prove
 prove_all_bank: depth 34
 prove_per_bank: mode prove

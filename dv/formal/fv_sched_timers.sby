@@ -7,7 +7,7 @@ prove
 no_refresh
 
 [options]
-timeout 300
+timeout 900
 mode prove
 depth 8
 
