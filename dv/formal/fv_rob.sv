@@ -495,12 +495,12 @@ module fv_rob
   // Invariants
   // ==========================================================================
   // The unit holds one run of the lane stream, stage after stage: the output
-  // FIFO, the read stage, the lane queue, the planner's head token from its
-  // cursor, the window, the order reads in flight and the order store. The
-  // invariants walk that run from the release point and check every lane
-  // and entry against the walk, so that the induction step starts only from
-  // states that reset can reach. Only the signals under Probes are read
-  // inside the unit.
+  // FIFO, the read stage, the fetch stage, the lane queue, the planner's head
+  // token from its cursor, the window, the order reads in flight and the
+  // order store. The invariants walk that run from the release point and
+  // check every lane and entry against the walk, so that the induction step
+  // starts only from states that reset can reach. Only the signals under
+  // Probes are read inside the unit.
 `ifdef FV_INVARIANTS
   localparam int LANES = ROB_PORTS;
   localparam int OUT_DEPTH = 3;
@@ -595,6 +595,11 @@ module fv_rob
   logic                                                           read_valid;
   logic  [    LANES-1:0]                                          read_mask;
   lane_t [    LANES-1:0]                                          read_lane;
+  logic                                                           fetch_valid;
+  logic  [    LANES-1:0]                                          fetch_mask;
+  lane_t [    LANES-1:0]                                          fetch_lane;
+  logic  [          3:0]                                          line_ren;
+  logic  [          3:0][         PART_W-3:0]                     line_raddr;
   logic  [          3:0][        CHECK_W-1:0]                     line_rdata;
   logic  [          3:0][                1:0][       CHECK_W-1:0] line_mem;
   logic  [ROB_LINES-1:0]                                          line_valid;
@@ -621,6 +626,11 @@ module fv_rob
   assign read_valid  = u_rob.read_valid_r;
   assign read_mask   = u_rob.read_mask_r;
   assign read_lane   = u_rob.read_lane_r;
+  assign fetch_valid = u_rob.fetch_valid_r;
+  assign fetch_mask  = u_rob.fetch_mask_r;
+  assign fetch_lane  = u_rob.fetch_lane_r;
+  assign line_ren    = u_rob.line_ren_r[0];
+  assign line_raddr  = u_rob.line_raddr_r[0];
   assign line_valid  = u_rob.line_valid_r[0];
   assign lq_mem      = u_rob.u_lanes.mem_r;
   assign lq_head     = u_rob.u_lanes.head_r;
@@ -657,6 +667,7 @@ module fv_rob
   // check does. Later stages are tied lane to lane and token to token, and
   // each stage to the next through its last element, so that no check
   // depends on how many lanes come before it.
+  walk_t                walk_out;
   walk_t                walk_read;
   logic                 fifo_ok;
 
@@ -688,7 +699,7 @@ module fv_rob
     walk = rel_walk_r;
     walk.ok = 1'b1;
     fifo_ok = (out_count <= 2'd3) && (out_rd <= 2'd2) && (out_wr == out_slot(out_rd, 32'(out_count))
-        ) && (32'(out_count) + 32'(read_valid) <= OUT_DEPTH) &&
+        ) && (32'(out_count) + 32'(read_valid) + 32'(fetch_valid) <= OUT_DEPTH) &&
         (!head_valid || rel_walk_r.seq != head_seq || rel_walk_r.start ||
          PART_W'(rel_walk_r.pos) != head_line0);
     for (int i = 0; i < OUT_DEPTH; i++) begin
@@ -737,7 +748,67 @@ module fv_rob
         end
       end
     end
-    fifo_ok   = fifo_ok && walk.ok;
+    fifo_ok  = fifo_ok && walk.ok;
+    walk_out = walk;
+  end
+
+  // Read stage, its line data at the bank outputs. Its credits went back
+  // with the fetch stage, so its lines are checked against the walk position
+  // alone, because they can be reserved again in this cycle.
+  logic       read_ok;
+  logic [2:0] read_lasts;
+
+  always_comb begin
+    walk_t walk;
+    walk       = walk_out;
+    walk.ok    = 1'b1;
+    read_ok    = (read_valid == read_mask[0]) && prefix_mask(read_mask);
+    read_lasts = '0;
+    for (int j = 0; j < LANES; j++) begin
+      lane_t lane;
+      logic  fields;
+      logic  placed;
+      lane = read_lane[j];
+      fields = fields_match(
+        lane.meta.seq[TAG_W-1:0],
+        lane.meta.weight[TAG_W-1:0],
+        lane.meta.bag_first,
+        lane.meta.bag_last,
+        lane.meta.bag_drop,
+        lane.meta.job_last,
+        lane.meta.slot
+      );
+      placed = (lane.line == PART_W'(walk.pos))
+            && (line_rdata[lane.line[1:0]] == walk.pos[CHECK_W-1:0]) && head_first(
+        head_valid,
+        head_seq,
+        head_line0,
+        lane.meta.seq[TAG_W-1:0],
+        lane.has_line,
+        lane.row_first,
+        lane.line
+      );
+      if (read_mask[j]) begin
+        if (lane.ch != '0) begin
+          read_ok = 1'b0;
+        end
+        walk = lane_step(
+          walk,
+          lane.has_line,
+          lane.row_first,
+          lane.row_last,
+          lane.meta.seq[TAG_W-1:0],
+          fields,
+          placed,
+          lane.meta.weight[MARK],
+          track_line_r,
+          track_lanes_r,
+          picked_r
+        );
+        read_lasts = read_lasts + 3'(lane.row_last);
+      end
+    end
+    read_ok   = read_ok && walk.ok;
     walk_read = walk;
   end
 
@@ -818,34 +889,34 @@ module fv_rob
         && (link.start || (lane.has_line == link.has_line && lane.meta.weight[MARK] == link.mark));
   endfunction
 
-  link_t       link_read;
+  link_t       link_fetch;
   link_t       link_queue;
   link_t       link_plan;
-  logic        read_ok;
+  logic        fetch_ok;
   logic        queue_ok;
-  logic  [2:0] read_lines;
-  logic  [2:0] read_lasts;
+  logic  [2:0] fetch_lines;
+  logic  [2:0] fetch_lasts;
   logic  [3:0] queue_lines;
   logic  [3:0] queue_lasts;
 
   always_comb begin
-    link_read.seq      = walk_read.seq;
-    link_read.start    = walk_read.start;
-    link_read.line     = PART_W'(walk_read.pos);
-    link_read.has_line = walk_read.has_line;
-    link_read.mark     = walk_read.mark;
+    link_fetch.seq      = walk_read.seq;
+    link_fetch.start    = walk_read.start;
+    link_fetch.line     = PART_W'(walk_read.pos);
+    link_fetch.has_line = walk_read.has_line;
+    link_fetch.mark     = walk_read.mark;
   end
 
-  // read stage, with its line data at the bank outputs and its credits
+  // fetch stage, with its bank selects and its credits
   always_comb begin
-    read_ok    = (read_valid == read_mask[0]) && prefix_mask(read_mask);
-    read_lines = '0;
-    read_lasts = '0;
-    link_queue = link_read;
+    fetch_ok    = (fetch_valid == fetch_mask[0]) && prefix_mask(fetch_mask);
+    fetch_lines = '0;
+    fetch_lasts = '0;
+    link_queue  = link_fetch;
     for (int j = 0; j < LANES; j++) begin
       lane_t lane;
-      lane = read_lane[j];
-      if (read_mask[j]) begin
+      lane = fetch_lane[j];
+      if (fetch_mask[j]) begin
         if (!lane_alone(
                 lane, picked_r, track_line_r, track_lanes_r, track_line0_r
             ) || !lane_at(
@@ -859,19 +930,19 @@ module fv_rob
                 lane.row_first,
                 lane.line
             )) begin
-          read_ok = 1'b0;
+          fetch_ok = 1'b0;
         end
-        if (lane.has_line && (!written_r[lane.line]
-            || line_rdata[lane.line[1:0]] != line_pos_r[lane.line])) begin
-          read_ok = 1'b0;
+        if (lane.has_line && (!written_r[lane.line] || !line_ren[lane.line[1:0]]
+            || line_raddr[lane.line[1:0]] != lane.line[PART_W-1:2])) begin
+          fetch_ok = 1'b0;
         end
-        read_lines = read_lines + 3'(lane.has_line);
-        read_lasts = read_lasts + 3'(lane.row_last);
-        link_queue = lane_end(lane);
+        fetch_lines = fetch_lines + 3'(lane.has_line);
+        fetch_lasts = fetch_lasts + 3'(lane.row_last);
+        link_queue  = lane_end(lane);
       end
     end
-    if (line_free[0] != read_lines || ord_free != read_lasts) begin
-      read_ok = 1'b0;
+    if (line_free[0] != fetch_lines || ord_free != fetch_lasts) begin
+      fetch_ok = 1'b0;
     end
   end
 
@@ -1112,8 +1183,8 @@ module fv_rob
   always_comb begin
     stream_ok = link_end.start && link_end.seq == TAG_W'(seq_r) && link_end.line == alloc_r
              && (32'(ord_out_r) <= ORDER_CREDITS)
-             && (32'(ord_out_r) == 32'(read_lasts) + 32'(queue_lasts) + 32'(order_tokens))
-             && (tokens_out_r == TAG_W'(fifo_lasts) + TAG_W'(ord_out_r))
+             && (32'(ord_out_r) == 32'(fetch_lasts) + 32'(queue_lasts) + 32'(order_tokens))
+             && (tokens_out_r == TAG_W'(fifo_lasts) + TAG_W'(read_lasts) + TAG_W'(ord_out_r))
              && (track_line_r || track_lanes_r == LANES_W'(1)) && (track_lanes_r != '0)
              && (track_lanes_r <= LANES_W'(ROB_LINES))
              && (!rel_walk_r.start || rel_walk_r.index == '0)
@@ -1124,7 +1195,7 @@ module fv_rob
                  && PART_W'(walk_read.pos) == track_line0_r + PART_W'(walk_read.index)));
     line_check[0] = (lines_out_r <= CREDIT_W'(ROB_LINES))
                  && (POS_W'(lines_out_r) == pos_r - walk_read.pos)
-                 && (32'(lines_out_r) == 32'(read_lines) + 32'(queue_lines) + 32'(order_lines));
+                 && (32'(lines_out_r) == 32'(fetch_lines) + 32'(queue_lines) + 32'(order_lines));
     line_check[1] = (alloc_r == PART_W'(pos_r)) && (free_ptr_r == PART_W'(walk_read.pos));
     line_check[2] = ((written_r & ~reserved_r) == '0);
     line_check[5:3] = '1;
@@ -1153,22 +1224,25 @@ module fv_rob
       front = 3'd0;
     end else if (read_valid) begin
       front = 3'd1;
-    end else if (lq_count != '0) begin
+    end else if (fetch_valid) begin
       front = 3'd2;
-    end else if (win_count != '0) begin
+    end else if (lq_count != '0) begin
       front = 3'd3;
-    end else if (inflight != '0) begin
+    end else if (win_count != '0) begin
       front = 3'd4;
-    end else begin
+    end else if (inflight != '0) begin
       front = 3'd5;
+    end else begin
+      front = 3'd6;
     end
-    progress_ok = !outstanding || (32'(stall_r) + 32'(front) <= 5);
+    progress_ok = !outstanding || (32'(stall_r) + 32'(front) <= 6);
   end
 
   always_comb begin
     if (i_rst_n && started_r) begin
       ai_fifo : assert (fifo_ok);
       ai_read : assert (read_ok);
+      ai_fetch : assert (fetch_ok);
       ai_queue : assert (queue_ok);
       ai_order : assert (order_ok);
       ai_stream : assert (stream_ok);
