@@ -9,7 +9,8 @@ The architecture was reviewed before design work by reviewers who had no part
 in it and worked only from the requirements and the plan. Each fault below was
 shown with a concrete failing case and the plan was changed to remove it. A
 second reading of the revised plan produced cases S1 to S4, each of which held
-for the plan. The last column names the tests and model runs that cover each
+for the plan. The later change to write drains and to the self-refresh exit
+was reviewed in the same way, which gave cases T1 to T12. The last column names the tests and model runs that cover each
 case. Tests are entries of ``make test``, Murphi runs are part of ``make
 model``, and the formal refresh proof is part of ``make formal``.
 
@@ -70,8 +71,8 @@ S1   A table whose rows share one DRAM row keeps  high     A forced bank, or one
      its deadline.                                         precharged.
 S2   Alternating 2 us of self-refresh with 2 us   high     Each self-refresh exit adds one owed refresh top_self_refresh,
      awake charges each bank about half its                to every bank, and entry needs every bank at top_sr_short_4ch
-     refreshes, because the ledger stops in self-          most two below the postpone limit.
-     refresh and a short stay may hold none.
+     refreshes, because the ledger stops in self-          most two below the postpone limit. The exit
+     refresh and a short stay may hold none.               debt is paid by one REFAB (case T1).
 S3   A host abort with jobs 4 to 6 fetched and 7  medium   An abort ends every dispatched job that has  top_host_abort
      fetching can end job 7 alone while rows of 4          not completed. Each gets its own record in
      to 6 are discarded, so they never complete            ring order with its bags written, and
@@ -81,4 +82,60 @@ S4   All-bank mode with postpone 1 and pull-in 0: high     In all-bank mode ever
      staggered accrual forces a REFab every 244            same time. Staggered accrual is kept for the refresh proof
      ns while each takes 350 ns, so no activate            per-bank modes.
      ever issues.
+==== ============================================ ======== ============================================ ==========================
+
+4. Review of the drain and exit-refresh rules
+=============================================
+
+The drain rule (a drain issues its writes without read turnarounds, and reads
+past the age cap wait for at most the drain hold) and the exit-refresh rule
+(one REFAB pays the self-refresh exit debt of every bank) were reviewed
+against the reset timing table, with tREFI of 1,560 engine cycles, tXSR of
+144, tRFCab of 140, a postpone limit of 8 and a drain hold of 512. The cases
+are listed below.
+
+==== ============================================ ======== ============================================ ==========================
+Case Failing case                                 Severity Fix                                          Covered by
+==== ============================================ ======== ============================================ ==========================
+T1   Per-bank mode, 16 banks: SRE at 2,915 tCK    high     In per-bank modes the entry check counts a   review_t1_srx_bank15
+     into an interval finds bank 15 past the               bank whose device boundary has passed and
+     device boundary but before its own accrual,           whose staggered accrual has not as owing
+     at ledger 6 and device debt 7. A 3,110 tCK            one more.
+     stay refreshes nothing, the device debt
+     reaches 9 at SRX + 215 tCK and no command
+     may issue before tXSR at 288 tCK.
+T2   The drain hold restarts only when no read is medium   When the hold expires the reads past the age review_t2_drain_repeat
+     past the age cap. A full read queue keeps             cap are marked, and the hold restarts once
+     one aged read nearly always, so the hold is           the marked reads have issued.
+     spent once and later drains are cut up by
+     aged reads again.
+T3   The stated progress bound excludes refresh,  medium   The bound carries a term for the REFAB and   scheduler checker in
+     and a REFPB issues about every 98 cycles in           REFPB commands that can fall in its window.  every test
+     per-bank mode, so it covers almost no read.
+T4   The fixed service term of 4,096 cycles holds low      The service term is stated from the timing   scheduler checker in
+     at the reset timing table only (about 4,059           table.                                       every test
+     cycles in the worst case). A tRCD of 17
+     tCK raises it to about 4,187.
+T5   Round-robin mode after a self-refresh stay   low      At the exit refresh the order moves to the   review_t5_rr_exit
+     of 700 cycles leaves the order at bank 5,             next bank to accrue.
+     so bank 12 waits 877 cycles past its
+     accrual in every interval.
+T6   A drain fed at the full write rate, started  held     A read's hold count cannot restart while it  sched_drain_stream,
+     by the high watermark, a fence, an empty              is aged, so it waits at most the age cap     top_drain_rate_4ch
+     read queue or a read on an older write.               and the hold plus service.
+T7   The oldest request is a read hit and the     held     The oldest read ages after 256 cycles, the   sched_drain_aged,
+     only write, to another row of its bank, is            hold expires after 512 more and it issues.   top_drain_aged_4ch
+     waited on by a read.
+T8   R4, S1, a forced refresh during a 64-deep    held     Drains that a condition starts end when it   top_drain_force,
+     drain, read-after-write order and refresh             clears. The S1 hold applies again once the   sched_force
+     postponement during drains.                           drain hold expires.
+T9   All-bank mode with a bank at the postpone    held     The device never runs ahead of the ledger,   top_sr_short_4ch,
+     limit minus two at SRE and accrual during             so its debt peaks at 8 and the exit REFAB    top_srx_limit_4ch
+     tXSR.                                                 brings it to 7.
+T10  SRX with a job waiting, a fence pending, a   held     Every other command waits at most 144 + 140  top_srx_job_4ch,
+     new self-refresh request or idle timers.              cycles for the exit refresh.                 top_sr_short_4ch
+T11  Refresh disabled, and reset during tXSR or   held     No exit refresh is owed with refresh off,    top_reset_all_4ch
+     the exit refresh.                                     and the ledger restarts after init.
+T12  Refreshes postponed during read bursts and   held     The exit REFAB falls inside tXSR, where no   perf_ratio_reads,
+     taken during drains, and the 95% target.              activate can issue.                          perf_ratio_updates
 ==== ============================================ ======== ============================================ ==========================
