@@ -19,39 +19,40 @@ formal`` report them apart from new failures.
 === ============================= =================================================================
 No. Test or proof                 Reason and state
 === ============================= =================================================================
-1   top_sr_short_4ch              With 800-cycle requests and 800-cycle gaps in per-bank mode, some
-                                  requests end with no SRE. Each exit adds one owed refresh to
-                                  every bank, and 16 REFPB at tpbR2pbR do not fit in the gap, so
-                                  banks climb above the postpone limit minus two and must be paid
-                                  before the next entry. No bank missed its deadline. The test's
-                                  rule that every request holds an SRE is stricter than the
-                                  specification, which sets no bound on entry time.
-2   fv_rob-prove,                 In-order, lossless release through an 8-slot reorder buffer is
-    fv_rob-track_prove,           not proved after two attempts. The induction run and a
-    fv_rob-cover                  tracked-token run under property-directed reachability are
-                                  undecided at their 300 s limits, and the cover of a released
-                                  reused line is not reached within 14 steps. The bounded run
-                                  (fv_rob-bmc) finds no failure in 10 steps, which covers every
-                                  line filled once but no reuse. Each step past 8 costs about ten
-                                  times the one before, in the unit's control logic. The same
-                                  properties hold as concurrent assertions in every test.
-3   fv_sched-prove_read,          The scheduler's age-cap bound (N = 482 cycles at two banks and
-    fv_sched-prove_write,         four-entry queues, derived per request ahead from phase bounds
-    fv_sched-prove_hold           that are estimated, not proved) is not proved. The read run was
-                                  undecided at 300 s on a loaded machine and fails its induction
-                                  step when it finishes, and the write and hold runs fail their
-                                  induction step from states that meet the invariants but may not
-                                  be reachable. The base cases pass to depth 10 and 6. The same
-                                  properties run as concurrent assertions in ``make test``, with
-                                  bounds of 4,096 cycles past the cap and 1,024 per phase, and
-                                  hold in every test but top_hist_wrap_4ch (item 4). This was the
-                                  second attempt at these proofs.
-4   top_hist_wrap_4ch             The scheduler checker's queue invariant ``a_conflict`` (the
-                                  queue's row-conflict bits against the bank state) fires on
-                                  channel 0 after a self-refresh request with 24 pieces in
-                                  flight. The invariant was added for the scheduler proofs, and
-                                  the test's own result checks pass. Whether the invariant or the
-                                  design is wrong was not found.
+1   review_t2_drain_repeat        Design review case T2. With the read queue kept full of reads
+                                  past the age cap and the write queue refilled to the high
+                                  watermark in rounds, the first two drains issue no read, but
+                                  every later drain carries 200 to 230 reads before its 32 writes.
+                                  The marking of aged reads at the end of the drain hold is in the
+                                  RTL, and the scheduler's own test of it (sched_drain_repeat)
+                                  passes, so the top-level stimulus and the marking rule disagree
+                                  on when the hold is given again. The cause was not found. No
+                                  read waited past the bound of section 7.2 and every bag matched.
+2   top_hist_wrap_4ch             The queue invariant ``a_conflict`` no longer fires. It took the
+                                  oldest request by age, and ages stop at 65,535 cycles, so it was
+                                  corrected to use the queue's order. The newer offer check
+                                  ``a_offer`` now fires on every channel after the self-refresh
+                                  request with pieces in flight. The test's result checks pass.
+                                  Whether the offer check lacks an exemption for a power state or
+                                  the design holds the oldest request too long was not found.
+3   fv_rob-prove                  In-order, lossless release through an 8-slot reorder buffer is
+                                  not proved for every reachable state after two attempts, the
+                                  second with local invariants on every pipeline stage. The
+                                  induction step is undecided at 300 s. The bounded results are
+                                  fv_rob-bmc, no failure in 10 steps in the free environment, which
+                                  fill every line once, and fv_rob-reuse_bmc, no failure in 22
+                                  steps in a steady stream that reaches the second use of every
+                                  line. The properties run as concurrent assertions in every test.
+4   fv_sched-prove_read,          The scheduler's age-cap bound at two banks and four-entry queues
+    fv_sched-prove_write,         is not proved after two attempts. The second attempt split it
+    fv_sched-prove_hold,          into pieces. The command timers' ready-bit bounds and the
+    fv_sched-prove_offer,         power-down times are proved by k-induction (fv_sched_timers,
+    fv_sched-prove_grants,        8 steps, and fv_sched_refresh-fair_power, 12 steps). The offer
+    fv_sched_refresh-forced,      piece fails its induction step at depth 10, the grants piece is
+    fv_sched_refresh-fair         undecided at depth 6, and the forced-refresh and fairness pieces
+                                  are undecided at depth 34 (base cases pass to 34). No drain piece
+                                  was written. The composed bound is therefore estimated, not
+                                  proved. Every piece runs as a concurrent assertion in make test.
 === ============================= =================================================================
 
 1.2 Targets and sign-off steps
@@ -62,49 +63,49 @@ The items below are missed targets and steps that do not pass.
 === ============================= =================================================================
 No. Item                          Reason and state
 === ============================= =================================================================
-5   400 MHz not met before        ``make synth`` misses the 2,500 ps clock at the slow corner with
-    layout                        ideal clocks after three rounds of RTL fixes. The one-channel
-                                  build has a worst slack of -225.6 ps over 657 endpoints and the
-                                  shipped build -279.4 ps over 1,728. The worst paths run from the
-                                  reorder buffer's lane queue to its RAM macros' inputs, through
-                                  the arbiter's all-bank legality from the refresh manager's
-                                  state, and in the refresh ledger. Laid out unit by unit, every
-                                  block but the channel meets timing (item 7).
-6   Engine area                   The shipped build synthesizes to about 1.87 million cells and
-                                  the one-channel build to about 1.11 million. The pooling
+5   400 MHz not met before        ``make synth`` builds against a clock 300 ps shorter than the
+    layout                        specification's and reports against the 2,500 ps clock of the
+                                  SDC. The shipped build misses by 203.7 ps over 278 endpoints and
+                                  the one-channel build by 170.4 ps over 235. Before the last
+                                  refresh and drain changes the one-channel build met with 72.3 ps
+                                  to spare and the shipped build missed by 108.0 ps. In the shipped
+                                  build every failing path starts at channel 0's refresh target
+                                  register, whose fan-out of 125 loads takes about 205 ps, and
+                                  ends in the refresh ledger's owed counts (-203.7 ps), the
+                                  arbiter's all-bank legality (-124.1 ps) and the scheduler's bank
+                                  controls (-47.1 ps). In the one-channel build it runs from the
+                                  read capture's tag register through an unbuffered line-index
+                                  decode into the latency unit (-170.4 ps). These paths have had
+                                  no fix attempt.
+6   Engine area                   The shipped build synthesizes to about 1.9 million cells and the
+                                  one-channel build to about 1.12 million. The pooling
                                   accumulators and their drain buffer hold about 112,000 bits in
                                   flops, and each channel's scheduler takes about 220,000 cells.
-7   Layout: channel misses by     ``make pnr`` lays out the one-channel build in 17 blocks. Sixteen
-    7 ps, glue not laid out       route with no DRC fault, meet setup and hold at WC and BC, and
-                                  are proved equal to their RTL. The channel, laid out whole at 8
-                                  banks and 16-entry queues, misses setup at WC by 7 ps (TNS
-                                  -7 ps) on a path from its configuration input, which is given 35%
-                                  of the cycle as input delay, to the refresh ledger's accrual
-                                  timer. This is the second layout attempt. The pooling
-                                  accumulator is laid out at one chunk (D up to 128), and the glue
-                                  logic of the top level and of the pooling unit is not laid out.
-8   Coverage not measured in      ``make coverage`` builds the testbench in Verilator without
-    full, not in CI               optimization (5 to 6 minutes for a one-channel top-level build,
-                                  10 to 11 for four channels) and runs each test with its seed,
-                                  but the runs take up to 21 minutes each. A run of the suite on
-                                  the shared eight-core machine did not finish in about 90
-                                  minutes, so coverage is not in CI. On the 37
-                                  tests that passed in the last partial run (41 of 80 ran), 97.0%
-                                  of lines and 91.8% of branches were hit. The channel units
-                                  (89.0%), the host units (89.2%) and the macro models (83.3%) are
-                                  below 90% of branches. The cover points of reset with rows in
-                                  flight on every channel, reset with a window write open and an
-                                  access in the first cycle come from reset tests that fail only
-                                  under Verilator (item 9), and self-refresh entry with refreshes
-                                  owed from a test that did not finish, so these four are not hit.
-9   Tests that fail under         top_reset, top_reset_4ch and top_reset_all_4ch fail under
-    Verilator                     Verilator with "register read not accepted in the first cycle
-                                  after reset", where the simulator of ``make test`` passes them.
-                                  The testbench releases reset at a falling edge and presents the
-                                  read in the same step. Whether the testbench or the design is at
-                                  fault was not found. sched_rand_age2000 fails under Verilator,
-                                  whose random stimulus for the seed differs, with a forced refresh
-                                  not issued within the testbench's bound of 37 cycles.
+7   Layout of the pooling unit    ``make pnr`` lays out the one-channel build in 18 blocks. On the
+    not run                       current RTL 13 blocks route with no DRC fault, meet setup and
+                                  hold at WC and BC and are proved equal to their RTL, the channel
+                                  among them after a hold repair with a larger buffer allowance.
+                                  The four pooling stages passed in earlier runs on RTL that has
+                                  not changed since and were not rerun. The pooling unit laid out
+                                  whole (about 470,000 cells at one chunk) was stopped in global
+                                  placement three times, twice by a lack of memory on the shared
+                                  machine. The top level has
+                                  no logic of its own at one channel (one AND gate of the init
+                                  flags), so it has no block.
+8   Coverage not in CI            ``make coverage`` has not run over the whole coverage list. The
+                                  reset tests that failed only under Verilator now pass there (the
+                                  testbench waits until every bus model sees the reset release),
+                                  and the long performance runs are left out of the list by name.
+                                  The last figures are from a partial run of 37 tests at the older
+                                  settings (97.0% of lines, 91.8% of branches). The cover points of
+                                  idle self-refresh entry with refreshes owed and of a gather that
+                                  returns the old record of a racing update now have tests
+                                  (top_sr_idle_owed_4ch, top_race_old_4ch) but are not measured.
+9   CI time                       Stage and test times are printed. The simulator of ``make test``
+                                  keeps no compiled image that a later call can run again, and a
+                                  top-level compile takes 1.4 to 2.3 s, so each test still compiles
+                                  its own build. The 45-minute figure with coverage included was
+                                  not measured, because coverage is not in CI. CI_TIME_PLACEHOLDER
 === ============================= =================================================================
 
 1.3 Limits and weaknesses
@@ -115,13 +116,12 @@ The items below are limits of the design or of its verification.
 === ============================= =================================================================
 No. Item                          Reason and state
 === ============================= =================================================================
-10  Power states need two levels  Self-refresh and power-down are not entered when the postpone
-    of room                       and pull-in limits add up to less than two, because no bank can
-                                  reach the postpone limit minus two.
-11  Utilization with row updates  With 30% row-update writes the four channels reach 60% to 67% of
-                                  peak. A full read queue under the default age cap keeps aged
-                                  reads ahead of a drain's writes, so drains issue a few writes at
-                                  a time. No target covers this traffic.
+10  Power states need room in    Self-refresh and power-down are not entered when the postpone
+    the ledger                    and pull-in limits add up to less than two, because no bank can
+                                  reach the postpone limit minus two. In per-bank modes a
+                                  self-refresh request also needs three, because a bank that is
+                                  behind its staggered accrual counts one more at entry.
+11  Utilization with row updates  UPDATES_PLACEHOLDER
 12  Pooling capacity not          Two rows per cycle at D up to 128 and 0.5 at D = 512 are the
     observable at the port        pool's capacity. Four release lanes carry only 1.33 and 0.44
                                   rows per cycle of such rows, so pool_rate checks the port limit
@@ -130,17 +130,19 @@ No. Item                          Reason and state
                                   zero or one index run at one token per cycle.
 14  One piece per channel per     The address map enqueues one piece per channel per cycle, so the
     cycle                         one-channel build splits about 1.1 rows per cycle.
-15  Murphi pick model cut down    Only bank 0 of the pick model is forced. With both banks forced
-                                  the model passes but takes close to the five-minute limit. The
-                                  pick model was not rerun after the scheduler's timing changes,
-                                  which leave what the pick sees unchanged.
-16  Test stimulus gaps            Row updates racing gathers mostly land before the gather (few
-                                  old-record outcomes). The read queues' fill before reset is
-                                  inferred from the device's owed reads. A histogram bin's
-                                  saturation needs 2^32 pieces and is not reached, so the
-                                  largest-owed counter's saturation stands in for it
-                                  (top_owed_max_4ch). Idle self-refresh entry with refreshes owed
-                                  is not reached, because the idle test runs with pull-in 0.
+15  Murphi pick model over its    Only bank 0 of the pick model is forced. With the drain hold and
+    limit                         the marking of aged reads added, the model finds no error in
+                                  920,322 states but took 608 s on two threads of a loaded machine,
+                                  past the five-minute limit, and has not been cut down further.
+                                  Only two of its counterexample runs were repeated.
+16  Test stimulus gaps            The read queues' fill before reset is inferred from the device's
+                                  owed reads. A histogram bin's saturation needs 2^32 pieces and is
+                                  not reached, so the largest-owed counter's saturation stands in
+                                  for it (top_owed_max_4ch). review_t1_srx_bank15 passes but does
+                                  not reach review case T1 itself, because the ledger starts within
+                                  tREFI / 16 of the device's count and the engine refreshed bank
+                                  15 before each entry. No test or proof reaches the round-robin
+                                  order's catch-up after a self-refresh exit.
 17  slang pedantic warnings       Lint runs slang at its default warnings with every warning an
                                   error. Its extra warning groups report about 350 findings that
                                   have not been reviewed.
@@ -148,4 +150,20 @@ No. Item                          Reason and state
                                   bits low for at most 3 cycles. Other timing values and bank
                                   counts are covered by simulation only, and the device's own
                                   refresh-debt check is not modelled in the proofs.
+=== =============================
+19  Progress bound limits         The wait bound of section 7.2 holds in per-bank mode only while
+                                  the manager does not fall back, because a fallback REFAB that
+                                  finds the bank at the pull-in floor is not paid from its ledger.
+                                  The scheduler checker applies the all-bank figure for the reset
+                                  settings to every test, which is looser than the per-bank and
+                                  round-robin bounds and stricter than the bound for a longer age
+                                  cap. The 8 cycles of the pick pipeline are an allowance.
+20  Exit-refresh assumption       The entry rule for self-refresh assumes that the ledger starts
+                                  less than one tREFI after the last MRW of the init sequence,
+                                  which the specification does not require. A longer init table
+                                  wait would let the device run ahead of the ledger, in all-bank
+                                  mode once it passes about tREFI minus tXSR.
+21  Simulator restarts under      Under memory pressure the simulator of ``make test`` can restart
+    memory pressure               a run after an internal fault and print that the output before
+                                  the restart is not to be trusted. The runs seen ended normally.
 === ============================= =================================================================
