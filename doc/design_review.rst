@@ -97,18 +97,18 @@ are listed below.
 ==== ============================================ ======== ============================================ ==========================
 Case Failing case                                 Severity Fix                                          Covered by
 ==== ============================================ ======== ============================================ ==========================
-T1   Per-bank mode, 16 banks: SRE at 2,915 tCK    high     In per-bank modes the entry check counts a   review_t1_srx_bank15
-     into an interval finds bank 15 past the               bank whose device boundary has passed and
-     device boundary but before its own accrual,           whose staggered accrual has not as owing
+T1   Per-bank mode, 16 banks: SRE at 2,915 tCK    high     In per-bank modes the entry check counts a   formal refresh proof
+     into an interval finds bank 15 past the               bank whose device boundary has passed and    (self_level),
+     device boundary but before its own accrual,           whose staggered accrual has not as owing     review_t1_srx_bank15
      at ledger 6 and device debt 7. A 3,110 tCK            one more.
      stay refreshes nothing, the device debt
      reaches 9 at SRX + 215 tCK and no command
      may issue before tXSR at 288 tCK.
-T2   The drain hold restarts only when no read is medium   When the hold expires the reads past the age review_t2_drain_repeat
-     past the age cap. A full read queue keeps             cap are marked, and the hold restarts once
+T2   The drain hold restarts only when no read is medium   When the hold expires the reads past the age sched_drain_repeat;
+     past the age cap. A full read queue keeps             cap are marked, and the hold restarts once   review_t2_drain_repeat
      one aged read nearly always, so the hold is           the marked reads have issued.
      spent once and later drains are cut up by
-     aged reads again.
+     aged reads again.                                                                                  fails (known issues)
 T3   The stated progress bound excludes refresh,  medium   The bound carries a term for the REFAB and   scheduler checker in
      and a REFPB issues about every 98 cycles in           REFPB commands that can fall in its window.  every test
      per-bank mode, so it covers almost no read.

@@ -116,7 +116,7 @@ The items below are limits of the design or of its verification.
 === ============================= =================================================================
 No. Item                          Reason and state
 === ============================= =================================================================
-10  Power states need room in    Self-refresh and power-down are not entered when the postpone
+10  Power states need room in     Self-refresh and power-down are not entered when the postpone
     the ledger                    and pull-in limits add up to less than two, because no bank can
                                   reach the postpone limit minus two. In per-bank modes a
                                   self-refresh request also needs three, because a bank that is
@@ -150,7 +150,6 @@ No. Item                          Reason and state
                                   bits low for at most 3 cycles. Other timing values and bank
                                   counts are covered by simulation only, and the device's own
                                   refresh-debt check is not modelled in the proofs.
-=== =============================
 19  Progress bound limits         The wait bound of section 7.2 holds in per-bank mode only while
                                   the manager does not fall back, because a fallback REFAB that
                                   finds the bank at the pull-in floor is not paid from its ledger.
