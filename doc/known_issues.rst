@@ -115,10 +115,11 @@ No. Item                          Reason and state
                                   top-level compile takes 1.4 to 2.3 s, so each test still compiles
                                   its own build. The 45-minute figure with coverage included was
                                   not measured, because coverage is not in CI. A clean-clone run of
-                                  .ci/run on the shared eight-core machine, with a layout and
-                                  other runs loading it at first, took 92 s for lint, 6 s for elab,
-                                  1,014 s for mutants and about 50 minutes for the tests, with the
-                                  proofs (864 s) run beside them.
+                                  .ci/run on the shared eight-core machine, with other runs loading
+                                  it, took 4,083 s in all: 92 s for lint, 6 s for elab, 1,014 s for
+                                  mutants and 2,971 s for the tests, with the proofs (864 s) run
+                                  beside them. That is past the half hour that the requirements
+                                  aim at.
 === ============================= =================================================================
 
 1.3 Limits and weaknesses
