@@ -90,10 +90,13 @@ No. Item                          Reason and state
                                   one-channel build to about 1.12 million. The pooling
                                   accumulators and their drain buffer hold about 112,000 bits in
                                   flops, and each channel's scheduler takes about 220,000 cells.
-8   Layout of the pooling unit    ``make pnr`` lays out the one-channel build in 18 blocks. On the
-    not run                       current RTL 13 blocks route with no DRC fault, meet setup and
-                                  hold at WC and BC and are proved equal to their RTL, the channel
-                                  among them after a hold repair with a larger buffer allowance.
+8   Layout not on the shipped     ``make pnr`` lays out the one-channel build in 18 blocks. 13 blocks
+    RTL, pooling unit not run     route with no DRC fault, meet setup and hold at WC and BC and are
+                                  proved equal to their RTL, the channel among them after a hold
+                                  repair with a larger buffer allowance. They were laid out before the
+                                  write-drain changes and the last self-refresh entry change, so
+                                  the scheduler, refresh and channel blocks are not laid out on the
+                                  RTL that ships.
                                   The four pooling stages passed in earlier runs on RTL that has
                                   not changed since and were not rerun. The pooling unit laid out
                                   whole (about 470,000 cells at one chunk) was stopped in global
