@@ -151,11 +151,13 @@ No. Item                          Reason and state
                                   zero or one index run at one token per cycle.
 15  One piece per channel per     The address map enqueues one piece per channel per cycle, so the
     cycle                         one-channel build splits about 1.1 rows per cycle.
-16  Murphi pick model over its    Only bank 0 of the pick model is forced. With the drain hold and
-    limit                         the marking of aged reads added, the model finds no error in
-                                  920,322 states but took 608 s on two threads of a loaded machine,
-                                  past the five-minute limit, and has not been cut down further.
-                                  Only two of its counterexample runs were repeated.
+16  Murphi pick model cut down   The pick model forces bank 0 only and sends writes to row 1 of
+                                  bank 0 only, to stay within five minutes. It therefore never
+                                  holds writes to two rows of one bank, and a drain that closes a
+                                  row between its own writes is not model-checked. It found no
+                                  error in 341,772 states in 52 s on a loaded machine, and every
+                                  counterexample switch still gives its counterexample (``make
+                                  model``).
 17  Test stimulus gaps            The read queues' fill before reset is inferred from the device's
                                   owed reads. A histogram bin's saturation needs 2^32 pieces and is
                                   not reached, so the largest-owed counter's saturation stands in

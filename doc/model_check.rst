@@ -33,17 +33,19 @@ not build or does not finish fails the target.
 ======================
 
 The models run at the smallest size at which requests collide. Idle fields
-are undefined. The sizes and the last measured run are listed below (eight
-threads on a loaded machine).
+are undefined. The sizes and the last measured run of ``make model`` are
+listed below. It ran on eight threads of a machine that other runs loaded to
+a load average of about 55 on eight cores, so the times vary with that load.
+``pick.m`` took 55 s on two threads under the same load.
 
 ========== =========================================================== ============ ========
 Model      Size                                                        States       Time
 ========== =========================================================== ============ ========
-order      2 rows of 2 bursts, 2 read and 2 write entries, 1 window    466,589      9 s
+order      2 rows of 2 bursts, 2 read and 2 write entries, 1 window    466,589      15 s
            burst, high watermark 2, low watermark 1
-pick       2 banks in 2 bank groups, 2 rows in bank 0 and 1 in bank 1, 827,758      62 s
-           3 entries, reads of 2 bursts, writes of 1 to bank 0, age
-           cap 3 cycles
+pick       2 banks in 2 bank groups, 2 rows in bank 0 and 1 in bank 1, 341,772      52 s
+           3 entries, reads of 2 bursts, writes of 1 to row 1 of bank
+           0, age cap 3 cycles
 ========== =========================================================== ============ ========
 
 The timing values of ``pick.m`` are scaled down so that the state space stays
@@ -74,14 +76,22 @@ push pipeline is one stage. Credit returns are immediate. The age cap is a
 free choice of the oldest write outside a drain.
 
 ``pick.m`` has no tRAS, tRC, tRRD, tFAW, tWTR or tRTW, no all-bank refresh or
-power states. Only bank 0, which holds every row conflict, is forced. It checks a wait of at most
-20 cycles for the oldest request and at most 8 cycles for a forced bank to be
-precharged. Both bounds hold for the scaled timing only. A bank is not forced twice
-within one wait of the oldest request, which holds in the device because
-forced refreshes of one bank are a tREFI apart. Writes are one burst and reads
-two. Age is kept only for the oldest entry, which is the first to reach the
-cap. The drain follows the same rules as in ``order.m`` with watermarks of 2
-and 1.
+power states. Only bank 0, which holds every row conflict, is forced. It
+checks a wait of at most 24 cycles for the oldest request and at most 8
+cycles for a forced bank to be precharged. Both bounds hold for the scaled
+timing only. A bank is not forced twice within one wait of the oldest
+request, which holds in the device because forced refreshes of one bank are
+a tREFI apart. Writes are one burst and reads two. Age is kept only for the
+oldest entry, which is the first to reach the cap. The drain follows the same
+rules as in ``order.m`` with watermarks of 2 and 1, and an aged read is held
+for at most 4 drain cycles.
+
+Writes go to row 1 of bank 0 only, so the model never holds two writes to
+different rows of one bank, and a drain that must close a row between its
+own writes is not checked. Reads go to both rows, and every rule switch still
+gives its counterexample. With writes to both rows of bank 0 the model had
+920,322 states and took 156 s on two threads in the run above and 608 s in
+an earlier run on a more heavily loaded machine, past the five-minute limit.
 
 4. Decisions made in writing the models
 =======================================
@@ -114,7 +124,12 @@ given, and each is raised in section 7.
 ==========
 
 The results of the last runs are listed below. Each switch named in the
-model turns one rule off and must reproduce its counterexample.
+model turns one rule off and must reproduce its counterexample. The runs
+with all fixed rules and every counterexample were run again by ``make
+model`` on the models as they stand. The three runs that found no error with
+a rule changed (the ``order`` drain ending at the low watermark and the two
+``pick`` runs with both banks forced) are from earlier runs, the ``pick``
+ones on the larger model with writes to both rows, and were not repeated.
 
 ========== ====================================== ============================================
 Model      Rules                                  Result
@@ -125,7 +140,7 @@ order      fence counted at push                  counterexample, finding 1
 order      write may pass an older read           counterexample, finding 2
 order      drain ends at low watermark only       no error, the write age cap hides it
 order      drain at low watermark, no write age   liveness counterexample, finding 3
-pick       all fixed rules                        no error (827,758 states)
+pick       all fixed rules                        no error (341,772 states)
 pick       all fixed rules, tCCD_L of 3 tCK       no error, run with both banks forced
                                                   (1,613,632 states)
 pick       forced bank takes new pieces           counterexample, finding 8

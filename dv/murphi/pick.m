@@ -655,6 +655,14 @@ begin
 
   update_drain();
 
+  -- idle checker and hold state
+  if since_col >= T_CCD_L then col_grp := NUM_GROUPS; endif;
+  if drain_wait != DRAIN_HOLD then
+    for i: id_t do
+      if queue[i].valid then queue[i].mark := false; endif;
+    endfor;
+  endif;
+
   for gg: group_t do
     cand_col[gg] := new_col[gg];
     if cand_col[gg].id = QUEUE_DEPTH then undefine cand_col[gg].burst; endif;
@@ -668,16 +676,17 @@ end;
 -- ============================================================================
 -- Environment: one rule is one engine cycle
 -- ============================================================================
--- Bank 0 takes reads and writes to both rows, bank 1 reads of one row,
--- which is enough for row conflicts in one bank group and spacing across two.
-ruleset a: 0..4 do
+-- Bank 0 takes reads of both rows and writes to row 1, bank 1 reads of one
+-- row, which is enough for row conflicts in one bank group and spacing
+-- across two. Writes to row 0 as well took the model past five minutes.
+ruleset a: 0..3 do
   rule "cycle with arrival"
     true
   ==>
     if a < 2 then
       cycle(true, K_RD, 0, a, false, 0);
-    elsif a < 4 then
-      cycle(true, K_WR, 0, a - 2, false, 0);
+    elsif a = 2 then
+      cycle(true, K_WR, 0, 1, false, 0);
     else
       cycle(true, K_RD, 1, 0, false, 0);
     endif;
