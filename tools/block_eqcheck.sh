@@ -9,6 +9,8 @@
 # active-low reset, held for one edge, after which the designs are compared;
 # without it the netlist must match from every power-up state. EQCHECK_X=any
 # lets an x of the RTL (a read past the end of an array) match any value.
+# EQCHECK_BOXES names modules laid out as hard blocks, which both designs keep
+# as black boxes and compare at their pins.
 # EQCHECK_BUDGET_S caps the run's wall time (1800 s by default, since the
 # channel was left undecided at 900 s on a loaded machine and proved in
 # about 630 s of a longer run).
@@ -63,6 +65,9 @@ param_args=()
 for param in "$@"; do
   param_args+=("-G$param")
 done
+for box in ${EQCHECK_BOXES:-}; do
+  param_args+=(--blackbox "$box")
+done
 mapfile -t sources < <(expand_list "$file_list")
 
 if ! gatesyn ref --top "$top" "${lib_args[@]}" "${param_args[@]}" \
@@ -108,5 +113,8 @@ status=$?
   if [ "${EQCHECK_X:-}" = any ]; then
     echo "eqcheck_x any"
   fi
+  for box in ${EQCHECK_BOXES:-}; do
+    echo "eqcheck_box $box"
+  done
 } > result.rpt
 exit 0

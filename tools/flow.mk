@@ -55,10 +55,12 @@ SYNTH_DONT_USE ?= *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
 SYNTH_THREADS  ?= 4
 SYNTH_SCRIPT   := tools/synth.tcl
 
-# $(call synth_cmd,OUT_DIR,SDC,FILELIST,TOP,PARAMS[,THREADS]): PARAMS as
-# NAME=VALUE words
+# $(call synth_cmd,OUT_DIR,SDC,FILELIST,TOP,PARAMS[,THREADS[,BOXES,BOX_LIBS]]):
+# PARAMS as NAME=VALUE words. BOXES are modules kept as hard blocks, timed by
+# the Liberty files BOX_LIBS.
 synth_cmd = SYNTH_LIBS='$(SYNTH_LIBS)' SYNTH_DONT_USE='$(SYNTH_DONT_USE)' \
             SYNTH_THREADS=$(or $(6),$(SYNTH_THREADS)) SYNTH_BUILD_MARGIN='$(SYNTH_BUILD_MARGIN)' \
+            SYNTH_BOXES='$(strip $(7))' SYNTH_BOX_LIBS='$(strip $(8))' \
             gatesyn $(SYNTH_SCRIPT) $(1) $(2) $(3) $(4) $(5)
 
 # The whole design is built with 300 ps of setup margin and timed without
@@ -95,17 +97,19 @@ synth_units_report_cmd = python3 tools/synth_units_report.py $(1) --output $(2)
 PNR_EXE   ?= $(shell command -v laypnr)
 PNR_CORES ?= 3
 
-# $(call pnr_flow_cmd,WORK_HOME,CONFIG,TOP,NETLIST,UTILIZATION)
+# $(call pnr_flow_cmd,WORK_HOME,CONFIG,TOP,NETLIST,UTILIZATION[,TARGET])
 pnr_flow_cmd = $(MAKE) -f $(FLOW_HOME)/Makefile \
                  DESIGN_CONFIG=$(abspath $(2)) WORK_HOME=$(abspath $(1)) \
                  DESIGN_NAME=$(3) BLOCK_NETLIST=$(abspath $(4)) \
                  BLOCK_UTILIZATION=$(5) \
-                 OPENROAD_EXE=$(PNR_EXE) NUM_CORES=$(PNR_CORES) finish
+                 OPENROAD_EXE=$(PNR_EXE) NUM_CORES=$(PNR_CORES) $(or $(6),finish)
 
-# $(call block_equiv_cmd,OUT_DIR,NETLIST,FILELIST,TOP,PARAMS[,RESET[,X]]):
+# $(call block_equiv_cmd,OUT_DIR,NETLIST,FILELIST,TOP,PARAMS[,RESET[,X[,BOXES]]]):
 # RESET names an active-low reset, and the designs are compared after it.
-# X any lets an x of the RTL match any value of the netlist.
+# X any lets an x of the RTL match any value of the netlist. BOXES are
+# modules laid out as hard blocks, compared at their pins.
 block_equiv_cmd = SYNTH_LIBS='$(SYNTH_LIBS)' EQCHECK_RESET='$(6)' EQCHECK_X='$(7)' \
+                  EQCHECK_BOXES='$(strip $(8))' \
                   tools/block_eqcheck.sh $(1) $(2) $(3) $(4) $(5)
 
 # $(call pnr_report_cmd,NAME=FOLDER..,OUTPUT)

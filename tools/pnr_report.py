@@ -45,6 +45,7 @@ RE_RESULT = re.compile(r"^(cells|registers|area) ([0-9.]+)$")
 RE_EQ_EXIT = re.compile(r"^eqcheck_exit ([0-9]+|none)\b.*$")
 RE_EQ_RESET = re.compile(r"^eqcheck_reset (\S+)$")
 RE_EQ_X = re.compile(r"^eqcheck_x any$")
+RE_EQ_BOX = re.compile(r"^eqcheck_box (\S+)$")
 RE_DRC_VIOLATION = re.compile(r"^violation type: (.+)$")
 RE_DRC_DETAIL = re.compile(r"^\s+srcs:( \S+)*$"
                            r"|^\s+bbox = \( ?-?[0-9.]+, -?[0-9.]+ ?\) - \( ?-?[0-9.]+, -?[0-9.]+ ?\) "
@@ -265,6 +266,7 @@ def summarize(name, folder):
     eq_exit = None
     eq_reset = None
     eq_x_any = False
+    eq_boxes = []
     for line in read_lines(eq_path):
         match = RE_EQ_EXIT.match(line)
         reset_match = RE_EQ_RESET.match(line)
@@ -274,6 +276,8 @@ def summarize(name, folder):
             eq_reset = reset_match.group(1)
         elif RE_EQ_X.match(line):
             eq_x_any = True
+        elif RE_EQ_BOX.match(line):
+            eq_boxes.append(RE_EQ_BOX.match(line).group(1))
         elif line.strip() and not RE_ELAPSED.match(line):
             raise ReportError(f"{eq_path}: unparsed line: {line!r}")
     if eq_exit is None:
@@ -305,7 +309,9 @@ def summarize(name, folder):
     fields += [f"drc {drc}", f"unrouted {routing['unrouted_nets']}",
                f"equivalence exit {eq_exit}"
                + (f" after reset {eq_reset}" if eq_reset else "")
-               + (" x as any value" if eq_x_any else ""), f"runtime {runtime}s"]
+               + (" x as any value" if eq_x_any else "")
+               + (f" blocks at pins {'/'.join(sorted(set(eq_boxes)))}" if eq_boxes else ""),
+               f"runtime {runtime}s"]
     verdict = "PASS" if not failures else "FAIL " + ",".join(failures)
     line = "  ".join(fields) + "  " + verdict
 

@@ -5,6 +5,8 @@
 # Serves the whole design (TOP evn_top) and each block of the layout alone.
 # Libraries come from SYNTH_LIBS (standard cells first, macros last) and the
 # barred cells from SYNTH_DONT_USE. Writes OUT_DIR/TOP.v and the reports.
+# SYNTH_BOXES names modules that are kept as instances of hard blocks, whose
+# timing models SYNTH_BOX_LIBS gives.
 
 # ============================================================================
 # Arguments
@@ -43,6 +45,11 @@ proc expand_list {path} {
 foreach lib $::env(SYNTH_LIBS) {
   read_liberty $lib
 }
+if {[info exists ::env(SYNTH_BOX_LIBS)]} {
+  foreach lib $::env(SYNTH_BOX_LIBS) {
+    read_liberty $lib
+  }
+}
 set_dont_use $::env(SYNTH_DONT_USE)
 set_thread_count $::env(SYNTH_THREADS)
 
@@ -52,6 +59,11 @@ set_thread_count $::env(SYNTH_THREADS)
 set rtl_args [list -top $top]
 foreach param $params {
   lappend rtl_args -parameter $param
+}
+if {[info exists ::env(SYNTH_BOXES)]} {
+  foreach box $::env(SYNTH_BOXES) {
+    lappend rtl_args -blackbox $box
+  }
 }
 read_rtl {*}$rtl_args {*}[expand_list $file_list]
 
