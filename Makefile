@@ -167,12 +167,13 @@ $(BUILD)/synth/units_one_channel/unit_cells.rpt: $(SYNTH_SOURCES) tools/synth_un
 # The host unit and the channel at the tested sizes are also laid out whole,
 # which covers the logic between their units.
 #
-# The pooling unit is laid out whole at one chunk too (pool), for its own
-# logic between the stages: job geometry, pair scheduler, step pipeline and
-# chunk read. Its stages cannot be left out as black boxes, because the flow
-# has no layout view of a black box and places none. The top level has no
-# block, since at one channel it holds no logic of its own: its one gate, the
-# AND of the channels' init_done bits, takes a single bit.
+# The pooling unit at one chunk (pool) is laid out around its stages, which
+# are placed whole from their own layouts as hard blocks (NAME_PNR_HARD). This
+# lays out its own logic between the stages: job geometry, pair scheduler,
+# step pipeline and chunk read. Laid out flat it has about 470,000 cells and
+# ran out of memory in global placement. The top level has no block, since at
+# one channel it holds no logic of its own: its one gate, the AND of the
+# channels' init_done bits, takes a single bit.
 PNR_CONFIG := syn/pnr/config.mk
 PNR_HOOKS  := syn/pnr/corner_report.tcl
 PNR_BLOCKS ?= rob amap load sched cmdarb refresh latency frontend fetch outwr stats pool_prep \
@@ -216,6 +217,7 @@ pool_acc_PNR_PARAMS := MAX_CHUNKS=1
 pool_out_PNR_TOP   := evn_pool_out
 pool_PNR_TOP       := evn_pool
 pool_PNR_PARAMS    := DIM_LIMIT=128
+pool_PNR_HARD      := pool_in pool_prep pool_acc pool_out
 host_PNR_TOP       := evn_host
 host_PNR_PARAMS    := NUM_CHANNELS=1 NUM_BANKS=16 RQ_DEPTH=64 ROB_KBYTES=32 DIM_LIMIT=512
 channel_PNR_TOP    := evn_channel
@@ -228,18 +230,29 @@ PNR_RESULTS := $(foreach block,$(PNR_BLOCKS),$(BUILD)/pnr/$(block)/flow.rpt \
                  $(BUILD)/pnr/$(block)/eq/result.rpt)
 PNR_LIST    := $(foreach block,$(PNR_BLOCKS),$(block)=$(BUILD)/pnr/$(block))
 
+# Hard blocks: a block that a parent places whole keeps its power grid below
+# M6, and its abstract views (LEF and a Liberty model per corner) are written
+# from its routed layout. The parent's layout reads them.
+PNR_HARD_BLOCKS  = $(sort $(foreach name,$(filter %_PNR_HARD,$(.VARIABLES)),$($(name))))
+pnr_config      = $(if $($(1)_PNR_HARD),syn/pnr/parent.mk,$(if $(filter $(1),$(PNR_HARD_BLOCKS)),syn/pnr/hard_block.mk,$(PNR_CONFIG)))
+pnr_results     = $(abspath $(BUILD)/pnr/$(1)/flow/results/asap7/$($(1)_PNR_TOP)/base)
+pnr_hard_stems  = $(foreach block,$($(1)_PNR_HARD),$(call pnr_results,$(block))/$($(block)_PNR_TOP))
+pnr_hard_tops   = $(sort $(foreach block,$($(1)_PNR_HARD),$($(block)_PNR_TOP)))
+
 .PHONY: pnr
-.PRECIOUS: $(BUILD)/pnr/%/synth/netlist.v $(BUILD)/pnr/%/synth/runtime.rpt
+.PRECIOUS: $(BUILD)/pnr/%/synth/netlist.v $(BUILD)/pnr/%/synth/runtime.rpt $(BUILD)/pnr/%/abstract.rpt
 pnr: $(PNR_RESULTS)
 	$(call pnr_report_cmd,$(PNR_LIST),$(BUILD)/pnr/summary.txt)
 
 # The netlist is replaced only when its logic changed, so that a change in
 # another unit leaves the block's layout standing. Its first line names the
-# build of the synthesis tool and is left out of the comparison.
-$(BUILD)/pnr/%/synth/runtime.rpt: $(SYNTH_SOURCES)
+# build of the synthesis tool and is left out of the comparison. A parent is
+# built with its hard blocks as instances, timed by their slow-corner models.
+.SECONDEXPANSION:
+$(BUILD)/pnr/%/synth/runtime.rpt: $(SYNTH_SOURCES) $$(foreach block,$$($$*_PNR_HARD),$(BUILD)/pnr/$$(block)/abstract.rpt)
 	@mkdir -p $(@D)
 	@start=$$(date +%s); \
-	if $(call synth_cmd,$(@D),$(SYNTH_SDC),$(RTL_F),$($*_PNR_TOP),$($*_PNR_PARAMS),$(PNR_CORES)) \
+	if $(call synth_cmd,$(@D),$(SYNTH_SDC),$(RTL_F),$($*_PNR_TOP),$($*_PNR_PARAMS),$(PNR_CORES),$(call pnr_hard_tops,$*),$(addsuffix _WC.lib,$(call pnr_hard_stems,$*))) \
 	     > $(@D)/synth.log 2>&1; then \
 	  if [ -f $(@D)/netlist.v ] && \
 	     [ "$$(tail -n +2 $(@D)/$($*_PNR_TOP).v | cksum)" = "$$(tail -n +2 $(@D)/netlist.v | cksum)" ]; then \
@@ -260,15 +273,18 @@ $(BUILD)/pnr/%/synth/netlist.v: $(BUILD)/pnr/%/synth/runtime.rpt ;
 # redo every stage. A failed layout leaves its reports missing, so the
 # summary fails on it. The flow's own make runs serially, because its
 # floorplan stage stops on a missing SDC when make -j hands it job slots.
-PNR_FLOW_RESULTS = $(abspath $(BUILD)/pnr/$*/flow/results/asap7/$($*_PNR_TOP)/base)
+PNR_FLOW_RESULTS = $(call pnr_results,$*)
+PNR_FLOW_KEEP    = -o $(PNR_FLOW_RESULTS)/1_2_yosys.v -o $(PNR_FLOW_RESULTS)/1_2_yosys.sdc
 
 # A block may name a script of its own to run after clock tree synthesis
-# (NAME_PNR_POST_CTS), which joins its checksum.
-.SECONDEXPANSION:
+# (NAME_PNR_POST_CTS), which joins its checksum, as do a parent's settings and
+# the abstract views of its hard blocks.
 $(BUILD)/pnr/%/flow.rpt: $(BUILD)/pnr/%/synth/netlist.v $(PNR_CONFIG) $(PNR_HOOKS) $(SYNTH_SDC) \
-                         $$($$*_PNR_POST_CTS)
+                         $$($$*_PNR_POST_CTS) $$(call pnr_config,$$*)
 	@inputs="$$(tail -n +2 $< | cat - $(PNR_CONFIG) $(PNR_HOOKS) $(SYNTH_SDC) | cksum) $(strip \
-	  $($*_PNR_UTIL) $(if $($*_PNR_POST_CTS),$$(cksum < $($*_PNR_POST_CTS))))"; \
+	  $($*_PNR_UTIL) $(if $($*_PNR_POST_CTS),$$(cksum < $($*_PNR_POST_CTS))) \
+	  $(if $(filter-out $(PNR_CONFIG),$(call pnr_config,$*)),$$(cat $(call pnr_config,$*) \
+	    $(foreach stem,$(call pnr_hard_stems,$*),$(stem).lef $(stem)_WC.lib $(stem)_BC.lib) | cksum)))"; \
 	if [ "$$inputs" = "$$(cat $(@D)/flow/inputs.sum 2>/dev/null)" ]; then \
 	  if [ -f $@ ]; then echo "layout $*: inputs unchanged"; exit 0; fi; \
 	else \
@@ -277,11 +293,12 @@ $(BUILD)/pnr/%/flow.rpt: $(BUILD)/pnr/%/synth/netlist.v $(PNR_CONFIG) $(PNR_HOOK
 	fi; \
 	resume=""; \
 	if [ -f $(PNR_FLOW_RESULTS)/1_2_yosys.v ]; then \
-	  resume="-o $(PNR_FLOW_RESULTS)/1_2_yosys.v -o $(PNR_FLOW_RESULTS)/1_2_yosys.sdc"; \
+	  resume="$(PNR_FLOW_KEEP)"; \
 	fi; \
 	start=$$(date +%s); \
-	if ( $(call pnr_flow_cmd,$(@D)/flow,$(PNR_CONFIG),$($*_PNR_TOP),$<,$($*_PNR_UTIL)) -j1 \
-	       $(if $($*_PNR_POST_CTS),POST_CTS_TCL=$(abspath $($*_PNR_POST_CTS))) $$resume ) \
+	if ( $(call pnr_flow_cmd,$(@D)/flow,$(call pnr_config,$*),$($*_PNR_TOP),$<,$($*_PNR_UTIL)) -j1 \
+	       $(if $($*_PNR_POST_CTS),POST_CTS_TCL=$(abspath $($*_PNR_POST_CTS))) \
+	       $(if $($*_PNR_HARD),HARD_BLOCKS='$(call pnr_hard_stems,$*)') $$resume ) \
 	     >> $(@D)/flow.log 2>&1; then \
 	  echo "elapsed_s $$(( $$(date +%s) - start ))" > $@; \
 	  echo "layout $*: done in $$(( $$(date +%s) - start )) s"; \
@@ -289,9 +306,22 @@ $(BUILD)/pnr/%/flow.rpt: $(BUILD)/pnr/%/synth/netlist.v $(PNR_CONFIG) $(PNR_HOOK
 	  rm -f $@; echo "layout $*: failed (log: $(@D)/flow.log)"; \
 	fi
 
+# Abstract views of a hard block, from its routed layout
+$(BUILD)/pnr/%/abstract.rpt: $(BUILD)/pnr/%/flow.rpt
+	@if [ ! -f $< ]; then echo "abstract $*: no finished layout"; exit 1; fi
+	@if ( $(call pnr_flow_cmd,$(@D)/flow,$(call pnr_config,$*),$($*_PNR_TOP),$(BUILD)/pnr/$*/synth/netlist.v,$($*_PNR_UTIL),generate_abstract) \
+	       -j1 $(PNR_FLOW_KEEP) ) > $(@D)/abstract.log 2>&1 && \
+	     for view in .lef _WC.lib _BC.lib; do \
+	       [ -s $(PNR_FLOW_RESULTS)/$($*_PNR_TOP)$$view ] || exit 1; done; then \
+	  cksum $(PNR_FLOW_RESULTS)/$($*_PNR_TOP).lef $(PNR_FLOW_RESULTS)/$($*_PNR_TOP)_*.lib > $@; \
+	  echo "abstract $*: written"; \
+	else \
+	  rm -f $@; echo "abstract $*: failed (log: $(@D)/abstract.log)"; exit 1; \
+	fi
+
 # The routed netlist against the RTL of the same block
 $(BUILD)/pnr/%/eq/result.rpt: $(BUILD)/pnr/%/flow.rpt
-	@if $(call block_equiv_cmd,$(@D),$(BUILD)/pnr/$*/flow/results/asap7/$($*_PNR_TOP)/base/6_final.v,$(RTL_F),$($*_PNR_TOP),$($*_PNR_PARAMS),$($*_PNR_EQ_RESET),$($*_PNR_EQ_X)); then \
+	@if $(call block_equiv_cmd,$(@D),$(BUILD)/pnr/$*/flow/results/asap7/$($*_PNR_TOP)/base/6_final.v,$(RTL_F),$($*_PNR_TOP),$($*_PNR_PARAMS),$($*_PNR_EQ_RESET),$($*_PNR_EQ_X),$(call pnr_hard_tops,$*)); then \
 	  echo "equivalence $*: $$(head -1 $@)"; \
 	else \
 	  echo "equivalence $*: not run ($$(head -1 $@))"; \
