@@ -14,5 +14,9 @@ export WC_LIB_FILES    += $(addsuffix _WC.lib,$(HARD_BLOCKS))
 export BC_LIB_FILES    += $(addsuffix _BC.lib,$(HARD_BLOCKS))
 export ADDITIONAL_GDS   = $(foreach block,$(HARD_BLOCKS),$(dir $(block))6_final.gds)
 
+# Each hard block has hundreds of pins along its edges, so a ring around it is
+# kept free of cells for the wires that reach them
+export MACRO_PLACE_HALO = 6 6
+
 # Straps on M6 reach the blocks' M5 power pins
 export PDN_TCL = $(PLATFORM_DIR)/openRoad/pdn/BLOCKS_grid_strategy.tcl
