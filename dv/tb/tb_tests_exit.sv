@@ -215,17 +215,25 @@ endtask
 // Self-refresh exit with banks at the postpone limit minus one
 // ==========================================================================
 // A bank that enters owing the limit minus two owes the limit minus one
-// from the SRX. With pull-in 0 and a postpone limit of 2 every bank enters
-// owing at least 0, the limit minus two, so every bank is at the limit minus
-// one after the exit, and a per-bank accrual inside tXSR forces its bank.
-// The largest-owed counters, cleared inside the stay, must show the exit
-// debt of every bank and nothing above the limit. The last phase, in
+// from the SRX. With pull-in 0 every bank enters owing at least 0, so every
+// bank owes at least one after the exit, and at a postpone limit of 2 that is
+// the limit minus one. A per-bank accrual inside tXSR brings its bank one
+// higher. The largest-owed counters, cleared inside the stay, must show the
+// exit debt of every bank and nothing above the limit. The last phase, in
 // per-bank mode with a limit of 4, requests self-refresh under reads once
 // the device owes the limit minus one, so some banks enter owing the limit
-// minus two.
+// minus two. Limits that leave too little room for the entry rule are
+// checked for a refused request instead.
 localparam int unsigned LIMIT_STAY = 2000;
+localparam int unsigned LIMIT_REFUSE_INTERVALS = 4;
 
-task automatic srx_limit_phase(ref_mode_e mode, int unsigned postpone, bit loaded);
+function automatic bit sr_request_served(ref_mode_e mode, int unsigned postpone,
+                                         int unsigned pullin);
+  return postpone + pullin >= ((mode == REF_ALL_BANK) ? 2 : 3);
+endfunction
+
+task automatic srx_limit_phase(ref_mode_e mode, int unsigned postpone, bit loaded,
+                               int unsigned pullin = 0);
   string                  name;
   logic            [31:0] ref_value;
   logic            [31:0] owed      [NUM_CHANNELS] [MAX_BANKS];
@@ -238,12 +246,13 @@ task automatic srx_limit_phase(ref_mode_e mode, int unsigned postpone, bit loade
   bit                     seen;
   bit                     ready;
   name = $sformatf(
-      "self-refresh exit at the limit minus one, %s, postpone %0d%s",
+      "self-refresh exit at the limit minus one, %s, postpone %0d, pull-in %0d%s",
       mode.name(),
       postpone,
+      pullin,
       loaded ? ", under reads" : ""
   );
-  ref_value = ref_ctrl_value(1'b1, mode, postpone, 0, 4);
+  ref_value = ref_ctrl_value(1'b1, mode, postpone, pullin, 4);
   timing_set.delete();
   if (loaded) timing_set[T_REFI] = SR_REFI;
   start_phase(ref_value);
@@ -264,6 +273,11 @@ task automatic srx_limit_phase(ref_mode_e mode, int unsigned postpone, bit loade
   end else begin
     run_jobs('{new_spec(0, 8, 8, 32, 1'b1)});
     wait_jobs();
+  end
+
+  if (!sr_request_served(mode, postpone, pullin)) begin
+    sr_refused(name, ref_value, postpone);
+    return;
   end
 
   // In, with the counters cleared inside the stay and a job posted
@@ -311,7 +325,7 @@ task automatic srx_limit_phase(ref_mode_e mode, int unsigned postpone, bit loade
              b,
              owed[c][b]
              ));
-      if (!loaded && owed[c][b] < postpone - 1)
+      if (!loaded && postpone == 2 && owed[c][b] < postpone - 1)
         fail($sformatf(
              "%s: channel %0d bank %0d largest owed %0d after the exit, below the limit minus one",
              name,
@@ -327,10 +341,118 @@ task automatic srx_limit_phase(ref_mode_e mode, int unsigned postpone, bit loade
   end
   wait_jobs(1_000_000);
   wait_cycles(200);
-  for (int c = 0; c < NUM_CHANNELS; c++) void'(check_exits(name, c));
+  for (int c = 0; c < NUM_CHANNELS; c++) begin
+    void'(check_exits(name, c));
+    if (mode != REF_ALL_BANK) check_one_exit_refab(name, c);
+  end
+  review_device_peaks(name);
   exit_log_on  = 1'b0;
   power_log_on = 1'b0;
   compare_refresh_since(refab_base, refpb_base);
+endtask
+
+// In per-bank modes the exit debt is paid by the exit REFAB alone, so the
+// refreshes after each SRX are one REFAB and then REFPBs.
+function automatic void check_one_exit_refab(string name, int unsigned channel);
+  for (int i = 0; i < exit_log[channel].size(); i++) begin
+    int index;
+    int refab;
+    index = find_event(channel, CMD_SRX, exit_log[channel][i].srx_cycle);
+    refab = 0;
+    if (index < 0) continue;
+    for (int k = index + 1; k < power_events[channel].size(); k++) begin
+      if (power_events[channel][k].cmd == CMD_REFPB || power_events[channel][k].cmd == CMD_SRE)
+        break;
+      if (power_events[channel][k].cmd == CMD_REFAB) refab++;
+    end
+    if (refab != 1)
+      fail($sformatf(
+           "%s: channel %0d SRX in cycle %0d is followed by %0d REFAB before its first REFPB, one expected",
+           name,
+           channel,
+           exit_log[channel][i].srx_cycle,
+           refab
+           ));
+  end
+endfunction
+
+// A request that the entry rule cannot serve. It is held for several
+// intervals with a job posted, and the channel must go on as without it:
+// no power command at the PHY, the job completes, refresh keeps every bank
+// within the postpone limit, and the status, error and refresh counters
+// agree with the device. The counters run from the reset of the phase.
+task automatic sr_refused(string name, logic [31:0] ref_value, int unsigned postpone);
+  logic            [31:0] owed        [NUM_CHANNELS] [MAX_BANKS];
+  logic            [31:0] forced      [NUM_CHANNELS];
+  logic            [31:0] status;
+  longint unsigned        refab_base  [NUM_CHANNELS];
+  longint unsigned        refpb_base  [NUM_CHANNELS];
+  longint unsigned        from;
+  longint unsigned        to;
+  int unsigned            jobs_before;
+  foreach (refab_base[c]) begin
+    refab_base[c] = ddr_refab[c];
+    refpb_base[c] = ddr_refpb[c];
+  end
+  set_ref_ctrl(ref_value | (32'(1) << REF_SR_REQ_BIT), from, to);
+  jobs_before = jobs_checked;
+  run_jobs('{new_spec(0, 16, 16, 48, 1'b1)});
+  wait_cycles(LIMIT_REFUSE_INTERVALS * timing_now[T_REFI] / 2);
+
+  if (jobs_checked == jobs_before)
+    fail($sformatf("%s: the job posted with the request pending did not complete", name));
+  reg_read(REG_STATUS, status);
+  if (!status[STATUS_INIT_DONE]) fail($sformatf("%s: STATUS.INIT_DONE clear", name));
+  if (status[STATUS_HALTED]) fail($sformatf("%s: STATUS.HALTED set", name));
+  reg_expect(REG_ERROR, 0);
+  max_read_owed(owed);
+  gap_read_counters(CNT_FORCED, forced);
+  for (int c = 0; c < NUM_CHANNELS; c++) begin
+    string text;
+    text = "";
+    for (int i = 0; i < power_events[c].size(); i++) begin
+      if (power_events[c][i].cycle >= from &&
+          power_events[c][i].cmd inside {CMD_SRE, CMD_SRX, CMD_PDE, CMD_PDX})
+        fail($sformatf(
+             "%s: channel %0d issued %s in cycle %0d, %0d cycles after a request the entry rule refuses",
+             name,
+             c,
+             power_events[c][i].cmd.name(),
+             power_events[c][i].cycle,
+             power_events[c][i].cycle - to
+             ));
+    end
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      text = {text, $sformatf(" %0d", owed[c][b])};
+      if (owed[c][b] > postpone)
+        fail($sformatf(
+             "%s: channel %0d bank %0d largest owed %0d with the request refused, above the limit",
+             name,
+             c,
+             b,
+             owed[c][b]
+             ));
+    end
+    if (ddr_refpb[c] == refpb_base[c] && ddr_refab[c] == refab_base[c])
+      fail($sformatf("%s: channel %0d issued no refresh with the request refused", name, c));
+    $display(
+        "%s: request refused on channel %0d, %0d REFPB and %0d REFAB in %0d intervals, %0d forced, largest owed per bank:%s",
+        name, c, ddr_refpb[c] - refpb_base[c], ddr_refab[c] - refab_base[c],
+        LIMIT_REFUSE_INTERVALS, forced[c], text);
+  end
+  compare_refresh_counters();
+
+  // Withdrawn, with nothing to leave
+  set_ref_ctrl(ref_value, from, to);
+  wait_jobs(1_000_000);
+  wait_cycles(timing_now[T_REFI] / 2);
+  for (int c = 0; c < NUM_CHANNELS; c++) begin
+    if (count_events(c, CMD_SRX, 0) != 0 || count_events(c, CMD_SRE, 0) != 0)
+      fail($sformatf("%s: channel %0d entered or left self-refresh", name, c));
+  end
+  review_device_peaks(name);
+  exit_log_on  = 1'b0;
+  power_log_on = 1'b0;
 endtask
 
 // The engine's REFab and REFpb counters against the device's counts since
@@ -371,6 +493,8 @@ task automatic test_srx_limit();
   srx_limit_phase(REF_PER_BANK, 2, 1'b0);
   srx_limit_phase(REF_ALL_BANK, 2, 1'b0);
   srx_limit_phase(REF_ROUND, 2, 1'b0);
+  srx_limit_phase(REF_PER_BANK, 3, 1'b0);
+  srx_limit_phase(REF_ROUND, 3, 1'b0);
   srx_limit_phase(REF_PER_BANK, 4, 1'b1);
 endtask
 
