@@ -55,6 +55,17 @@ No. Test or proof                 Reason and state
                                   their limits. No drain piece was written. The composed bound is
                                   therefore estimated, not proved. Every piece runs as a
                                   concurrent assertion in make test.
+5   top_init_wait_4ch             The last MRW of the init table carries the largest delay of its
+                                  field, 65,535 tCK, and self-refresh is requested before the
+                                  sequence runs. The device counts refresh lag from that MRW, so at
+                                  the reset tREFI of 3,120 tCK every bank of every channel owes 21
+                                  refreshes when the sequence ends, and the first command after it,
+                                  the SRE, meets that debt. The device flags every bank in all-bank
+                                  and per-bank mode and the largest debt reaches 22. Section 7.5
+                                  forbids any refresh before the sequence ends, so every wait after
+                                  the last MRW longer than eight tREFI misses the deadline whatever
+                                  the refresh manager does, and a fix needs a rule in the
+                                  specification as well as in the design.
 === ============================= =================================================================
 
 1.2 Targets and sign-off steps
@@ -65,7 +76,7 @@ The items below are missed targets and steps that do not pass.
 === ============================= =================================================================
 No. Item                          Reason and state
 === ============================= =================================================================
-5   400 MHz not met before        ``make synth`` builds against a clock 300 ps shorter than the
+6   400 MHz not met before        ``make synth`` builds against a clock 300 ps shorter than the
     layout                        specification's and reports against the 2,500 ps clock of the
                                   SDC. The shipped build misses by 203.7 ps over 278 endpoints and
                                   the one-channel build by 170.4 ps over 235. Before the last
@@ -79,11 +90,11 @@ No. Item                          Reason and state
                                   read capture's tag register through an unbuffered line-index
                                   decode into the latency unit (-170.4 ps). These paths have had
                                   no fix attempt.
-6   Engine area                   The shipped build synthesizes to about 1.9 million cells and the
+7   Engine area                   The shipped build synthesizes to about 1.9 million cells and the
                                   one-channel build to about 1.12 million. The pooling
                                   accumulators and their drain buffer hold about 112,000 bits in
                                   flops, and each channel's scheduler takes about 220,000 cells.
-7   Layout not on the shipped     ``make pnr`` lays out the one-channel build in 18 blocks. 13 blocks
+8   Layout not on the shipped     ``make pnr`` lays out the one-channel build in 18 blocks. 13 blocks
     RTL, pooling unit not run     route with no DRC fault, meet setup and hold at WC and BC and are
                                   proved equal to their RTL, the channel among them after a hold
                                   repair with a larger buffer allowance. They were laid out before the
@@ -97,7 +108,7 @@ No. Item                          Reason and state
                                   machine. The top level has
                                   no logic of its own at one channel (one AND gate of the init
                                   flags), so it has no block.
-8   Coverage not in CI            ``make coverage`` has not run over the whole coverage list. The
+9   Coverage not in CI            ``make coverage`` has not run over the whole coverage list. The
                                   reset tests that failed only under Verilator now pass there (the
                                   testbench waits until every bus model sees the reset release),
                                   and the long performance runs are left out of the list by name.
@@ -106,7 +117,7 @@ No. Item                          Reason and state
                                   idle self-refresh entry with refreshes owed and of a gather that
                                   returns the old record of a racing update now have tests
                                   (top_sr_idle_owed_4ch, top_race_old_4ch) but are not measured.
-9   CI time                       Stage and test times are printed. The simulator of ``make test``
+10  CI time                       Stage and test times are printed. The simulator of ``make test``
                                   keeps no compiled image that a later call can run again, and a
                                   top-level compile takes 1.4 to 2.3 s, so each test still compiles
                                   its own build. The 45-minute figure with coverage included was
@@ -126,30 +137,30 @@ The items below are limits of the design or of its verification.
 === ============================= =================================================================
 No. Item                          Reason and state
 === ============================= =================================================================
-10  Power states need room in     Self-refresh and power-down are not entered when the postpone
+11  Power states need room in     Self-refresh and power-down are not entered when the postpone
     the ledger                    and pull-in limits add up to less than two, because no bank can
                                   reach the postpone limit minus two. In per-bank modes a
                                   self-refresh request also needs three, because a bank that is
                                   behind its staggered accrual counts one more at entry.
-11  Utilization with row updates  With 30% row-update writes and per-bank refresh the four channels
+12  Utilization with row updates  With 30% row-update writes and per-bank refresh the four channels
                                   reach 70.9% to 72.0% of peak, with 1.4 to 1.7 read-write
                                   turnarounds per watermark drain (``make test``,
                                   perf_ratio_updates). All-bank and round-robin refresh reach 64.8%
                                   to 65.6% and 68.6% to 69.7%. No target covers this traffic.
-12  Pooling capacity not          Two rows per cycle at D up to 128 and 0.5 at D = 512 are the
+13  Pooling capacity not          Two rows per cycle at D up to 128 and 0.5 at D = 512 are the
     observable at the port        pool's capacity. Four release lanes carry only 1.33 and 0.44
                                   rows per cycle of such rows, so pool_rate checks the port limit
                                   at those sizes.
-13  Fetcher rate on tiny bags     The token generator starts at most one bag per cycle, so bags of
+14  Fetcher rate on tiny bags     The token generator starts at most one bag per cycle, so bags of
                                   zero or one index run at one token per cycle.
-14  One piece per channel per     The address map enqueues one piece per channel per cycle, so the
+15  One piece per channel per     The address map enqueues one piece per channel per cycle, so the
     cycle                         one-channel build splits about 1.1 rows per cycle.
-15  Murphi pick model over its    Only bank 0 of the pick model is forced. With the drain hold and
+16  Murphi pick model over its    Only bank 0 of the pick model is forced. With the drain hold and
     limit                         the marking of aged reads added, the model finds no error in
                                   920,322 states but took 608 s on two threads of a loaded machine,
                                   past the five-minute limit, and has not been cut down further.
                                   Only two of its counterexample runs were repeated.
-16  Test stimulus gaps            The read queues' fill before reset is inferred from the device's
+17  Test stimulus gaps            The read queues' fill before reset is inferred from the device's
                                   owed reads. A histogram bin's saturation needs 2^32 pieces and is
                                   not reached, so the largest-owed counter's saturation stands in
                                   for it (top_owed_max_4ch). review_t1_srx_bank15 passes but does
@@ -157,26 +168,26 @@ No. Item                          Reason and state
                                   tREFI / 16 of the device's count and the engine refreshed bank
                                   15 before each entry. No test or proof reaches the round-robin
                                   order's catch-up after a self-refresh exit.
-17  slang pedantic warnings       Lint runs slang at its default warnings with every warning an
+18  slang pedantic warnings       Lint runs slang at its default warnings with every warning an
                                   error. Its extra warning groups report about 350 findings that
                                   have not been reviewed.
-18  Refresh proofs' environment   The refresh proofs hold for two banks, a tREFI of 64 and ready
+19  Refresh proofs' environment   The refresh proofs hold for two banks, a tREFI of 64 and ready
                                   bits low for at most 3 cycles. Other timing values and bank
                                   counts are covered by simulation only, and the device's own
                                   refresh-debt check is not modelled in the proofs.
-19  Progress bound limits         The wait bound of section 7.2 holds in per-bank mode only while
+20  Progress bound limits         The wait bound of section 7.2 holds in per-bank mode only while
                                   the manager does not fall back, because a fallback REFAB that
                                   finds the bank at the pull-in floor is not paid from its ledger.
                                   The scheduler checker applies the all-bank figure for the reset
                                   settings to every test, which is looser than the per-bank and
                                   round-robin bounds and stricter than the bound for a longer age
                                   cap. The 8 cycles of the pick pipeline are an allowance.
-20  Exit-refresh assumption       The entry rule for self-refresh assumes that the ledger starts
+21  Exit-refresh assumption       The entry rule for self-refresh assumes that the ledger starts
                                   less than one tREFI after the last MRW of the init sequence,
                                   which the specification does not require. A longer init table
                                   wait would let the device run ahead of the ledger, in all-bank
                                   mode once it passes about tREFI minus tXSR.
-21  Simulator restarts under      Under memory pressure the simulator of ``make test`` can restart
+22  Simulator restarts under      Under memory pressure the simulator of ``make test`` can restart
     memory pressure               a run after an internal fault and print that the output before
                                   the restart is not to be trusted. The runs seen ended normally.
 === ============================= =================================================================

@@ -68,6 +68,7 @@ bit reset_expected;
 longint unsigned last_record_cycle;
 longint unsigned last_clear_cycle;
 int unsigned host_aborts_seen;
+longint unsigned release_cycle;
 
 // ==========================================================================
 // Timing table reset values, in tCK
@@ -402,7 +403,8 @@ endtask
 // step would still see reset. Wait here, in that time step, until every
 // model sees the release.
 task automatic release_reset();
-  rst_n = 1'b1;
+  rst_n         = 1'b1;
+  release_cycle = cycle;
   wait (u_axil.i_rst_n && u_win.i_rst_n && u_host.i_rst_n);
 endtask
 
@@ -440,6 +442,10 @@ task automatic check_identity();
   reg_expect(REG_BUILD, {8'(ROB_KBYTES), 8'(RQ_DEPTH), 8'(NUM_BANKS), 8'(NUM_CHANNELS)});
 endtask
 
+// Delay of the last init entry in tCK, in place of a short random one
+int unsigned init_last_delay = 0;
+longint unsigned init_done_cycle;
+
 task automatic run_init(int unsigned entries = 4);
   logic [31:0] status;
   int unsigned polls;
@@ -448,6 +454,7 @@ task automatic run_init(int unsigned entries = 4);
     int unsigned delay;
     row   = {1'b0, 8'(i + 1), 8'($urandom)};
     delay = timing_now[T_MRW] + $urandom_range(8);
+    if (i == entries - 1 && init_last_delay != 0) delay = init_last_delay;
     reg_write(REG_INIT_BASE + 8 * i, (delay << 16) | 32'(CMD_MRW));
     reg_write(REG_INIT_BASE + 8 * i + 4, 32'(row));
   end
@@ -458,8 +465,10 @@ task automatic run_init(int unsigned entries = 4);
     wait_cycles(16);
     reg_read(REG_STATUS, status);
     polls++;
-    if (polls > 2000) $fatal(1, "STATUS.INIT_DONE not set after the init sequence");
+    if (polls > 2000 + init_last_delay / 32)
+      $fatal(1, "STATUS.INIT_DONE not set after the init sequence");
   end while (!status[STATUS_INIT_DONE]);
+  init_done_cycle = cycle;
   $display("cycle %0d: init sequence done", cycle);
 endtask
 

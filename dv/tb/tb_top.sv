@@ -491,6 +491,7 @@ module tb_top
   `include "tb_tests_gaps.sv"
   `include "tb_tests_drain.sv"
   `include "tb_tests_exit.sv"
+  `include "tb_tests_deadline.sv"
   `include "tb_tests_review.sv"
   `include "tb_cover.sv"
 

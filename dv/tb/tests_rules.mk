@@ -49,3 +49,11 @@ top_race_old_4ch_C     := dv/model/evn_model.c
 top_race_old_4ch_ARGS  := +TEST=race_old -G NUM_CHANNELS=4
 top_race_old_4ch_SEED  := 76
 top_race_old_4ch_RANDSTATE := evn_top
+
+TESTS += top_init_wait_4ch
+top_init_wait_4ch_FILES := dv/tb/top.f
+top_init_wait_4ch_TOP   := tb_top
+top_init_wait_4ch_C     := dv/model/evn_model.c
+top_init_wait_4ch_ARGS  := +TEST=init_wait -G NUM_CHANNELS=4
+top_init_wait_4ch_SEED  := 77
+top_init_wait_4ch_RANDSTATE := evn_top
