@@ -110,8 +110,8 @@ T2   The drain hold restarts only when no read is medium   When the hold expires
      spent once and later drains are cut up by
      aged reads again.                                                                                  fails (known issues)
 T3   The stated progress bound excludes refresh,  medium   The bound carries a term for the REFAB and   scheduler checker in
-     and a REFPB issues about every 98 cycles in           REFPB commands that can fall in its window.  every test
-     per-bank mode, so it covers almost no read.
+     and a REFPB issues about every 98 cycles in           REFPB commands that can fall in its window.  every test,
+     per-bank mode, so it covers almost no read.                                                        top_fallback_age
 T4   The fixed service term of 4,096 cycles holds low      The service term is stated from the timing   scheduler checker in
      at the reset timing table only (about 4,059           table.                                       every test
      cycles in the worst case). A tRCD of 17

@@ -182,6 +182,12 @@ No. Item                          Reason and state
                                   settings to every test, which is looser than the per-bank and
                                   round-robin bounds and stricter than the bound for a longer age
                                   cap. The 8 cycles of the pick pipeline are an allowance.
+                                  top_fallback_age holds every read that is past the age cap when a
+                                  fallback REFAB issues, with its bank above the floor, to B with
+                                  each refresh costed as a REFAB, 6,476 cycles at its limits of 4
+                                  and 2 (5,617 with REFPB costs). In ``make test`` 25 such reads
+                                  were seen over 24 fallbacks and the longest wait of any read was
+                                  528 cycles.
 21  Exit-refresh assumption       The entry rule for self-refresh assumes that the ledger starts
                                   less than one tREFI after the last MRW of the init sequence,
                                   which the specification does not require. A longer init table

@@ -636,6 +636,7 @@ task automatic run_review_test(string name);
     "review_t5_rr_exit":      test_review_t5_rr_exit();
     "review_t2_drain_repeat": test_review_t2_drain_repeat();
     "init_wait":              test_init_wait();
+    "fallback_age":           test_fallback_age();
     default:                  $fatal(1, "unknown test %s", name);
   endcase
 endtask

@@ -57,3 +57,11 @@ top_init_wait_4ch_C     := dv/model/evn_model.c
 top_init_wait_4ch_ARGS  := +TEST=init_wait -G NUM_CHANNELS=4
 top_init_wait_4ch_SEED  := 77
 top_init_wait_4ch_RANDSTATE := evn_top
+
+TESTS += top_fallback_age
+top_fallback_age_FILES := dv/tb/top.f
+top_fallback_age_TOP   := tb_top
+top_fallback_age_C     := dv/model/evn_model.c
+top_fallback_age_ARGS  := +TEST=fallback_age
+top_fallback_age_SEED  := 78
+top_fallback_age_RANDSTATE := evn_top
