@@ -163,11 +163,12 @@ No. Item                          Reason and state
 17  Test stimulus gaps            The read queues' fill before reset is inferred from the device's
                                   owed reads. A histogram bin's saturation needs 2^32 pieces and is
                                   not reached, so the largest-owed counter's saturation stands in
-                                  for it (top_owed_max_4ch). review_t1_srx_bank15 passes but does
-                                  not reach review case T1 itself, because the ledger starts within
-                                  tREFI / 16 of the device's count and the engine refreshed bank
-                                  15 before each entry. No test or proof reaches the round-robin
-                                  order's catch-up after a self-refresh exit.
+                                  for it (top_owed_max_4ch). review_t1_srx_bank15 reaches review
+                                  case T1 only when an SRE lands in a window of 83 tCK, so it
+                                  aims up to ten requests by the entry times seen so far. In
+                                  ``make test`` the second request landed there. No test or proof
+                                  reaches the round-robin order's catch-up after a self-refresh
+                                  exit.
 18  slang pedantic warnings       Lint runs slang at its default warnings with every warning an
                                   error. Its extra warning groups report about 350 findings that
                                   have not been reviewed.

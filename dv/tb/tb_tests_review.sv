@@ -81,14 +81,19 @@ end
 // T1. Self-refresh entry just before bank 15's staggered accrual
 // ==========================================================================
 // Reads aimed at bank 15 keep its refresh postponed until it is forced, so
-// the bank owes the entry limit or more at the device boundary. The request
-// is written so that an entry without delay lands about 2915 tCK into the
-// interval. A design may delay the entry, but it must serve the request.
+// the bank owes the entry limit or more at the device. The case is reached
+// when a request written before bank 15's own accrual, with the device
+// owing the postpone limit minus one or more, is served by an SRE that lands
+// where a 3110 tCK stay ends just before the next device boundary but one,
+// so the boundary after that falls inside tXSR. Bank 15 then stands at the
+// entry level in the ledger and one above it at the device, and the entry
+// rule must pay it once more, so it enters owing at most the limit minus two
+// at the device. Each attempt aims the request at the middle of that window
+// by the mean entry time of the attempts before it.
 localparam int unsigned REVIEW_T1_POSTPONE = 8;
-localparam int unsigned REVIEW_T1_SRE_TCK = 2915;
 localparam int unsigned REVIEW_T1_STAY_TCK = 3110;
-localparam int unsigned REVIEW_T1_LEAD_TCK = 40;
-localparam int unsigned REVIEW_T1_ATTEMPTS = 3;
+localparam int unsigned REVIEW_T1_ENTRY_TCK = 400;
+localparam int unsigned REVIEW_T1_ATTEMPTS = 10;
 localparam int unsigned REVIEW_T1_INTERVALS = 14;
 
 task automatic test_review_t1_srx_bank15();
@@ -99,6 +104,8 @@ task automatic test_review_t1_srx_bank15();
   longint unsigned        request_pos;
   longint unsigned        window_low;
   longint unsigned        window_high;
+  longint unsigned        target;
+  longint unsigned        entry_sum;
   int                     last_bank;
   int unsigned            bank_rows   [$];
   int                     reached;
@@ -127,7 +134,9 @@ task automatic test_review_t1_srx_bank15();
   // in the ledger, and the next boundary falls inside tXSR after the exit.
   window_low  = 2 * timing_now[T_REFI] - timing_now[T_XSR] - REVIEW_T1_STAY_TCK;
   window_high = longint'(last_bank) * timing_now[T_REFI] / NUM_BANKS;
-  request_pos = REVIEW_T1_SRE_TCK - REVIEW_T1_LEAD_TCK;
+  target      = (window_low + window_high) / 2;
+  request_pos = target - REVIEW_T1_ENTRY_TCK;
+  entry_sum   = 0;
   reached     = 0;
   primed      = 0;
   served      = 0;
@@ -142,6 +151,7 @@ task automatic test_review_t1_srx_bank15();
     int              debt_at_sre;
     int              index;
     bit              seen;
+    bit              in_window;
 
     // Wait for an interval where bank 15 owes the entry limit plus one at the device
     if (jobs_checked == jobs.size()) begin
@@ -176,19 +186,29 @@ task automatic test_review_t1_srx_bank15();
       continue;
     end
     served++;
-    index       = find_event(0, CMD_SRE, from);
-    sre_tck     = review_tck_of(power_events[0][index].cycle);
+    index = find_event(0, CMD_SRE, from);
+    sre_tck = review_tck_of(power_events[0][index].cycle);
     debt_at_sre = power_events[0][index].debt[last_bank];
-    if (review_interval_pos(
-            sre_tck
-        ) > window_low && review_interval_pos(
-            sre_tck
-        ) < window_high && debt_at_sre >= int'(REVIEW_T1_POSTPONE) - 1)
-      reached++;
+    in_window = review_interval_pos(sre_tck) > window_low && review_interval_pos(sre_tck) <
+        window_high && review_interval_pos(request_tck) < review_interval_pos(sre_tck);
     $display(
         "%s: attempt %0d, request at %0d tCK into the interval with bank %0d owing %0d, SRE at %0d tCK into the interval, %0d cycles later, bank %0d owing %0d",
-        name, attempt, review_interval_pos(review_tck_of(to)), last_bank, debt_at_request,
+        name, attempt, review_interval_pos(request_tck), last_bank, debt_at_request,
         review_interval_pos(sre_tck), power_events[0][index].cycle - to, last_bank, debt_at_sre);
+    if (in_window && debt_at_request >= int'(REVIEW_T1_POSTPONE) - 1) begin
+      reached++;
+      if (debt_at_sre > int'(REVIEW_T1_POSTPONE) - 2)
+        fail($sformatf(
+             "%s: attempt %0d, SRE at %0d tCK into the interval, before bank %0d accrues, with the device owing %0d on it, above the limit minus two",
+             name,
+             attempt,
+             review_interval_pos(
+                 sre_tck
+             ),
+             last_bank,
+             debt_at_sre
+             ));
+    end
 
     // Stay, exit, and let the channel run past two boundaries
     review_wait_tck(sre_tck + REVIEW_T1_STAY_TCK);
@@ -200,16 +220,17 @@ task automatic test_review_t1_srx_bank15();
              srx_tck - sre_tck, last_bank, bank_debt[0][last_bank]);
     review_wait_tck(srx_tck + 2 * timing_now[T_REFI]);
 
-    // The next request goes earlier by the time this entry took
+    // The next request goes earlier than the target by the mean entry time
+    entry_sum += sre_tck - request_tck;
     begin
-      longint unsigned taken;
-      taken = sre_tck - request_tck;
-      request_pos = (taken < 1000) ? REVIEW_T1_SRE_TCK - taken : REVIEW_T1_SRE_TCK - 1000;
+      longint unsigned lead;
+      lead = entry_sum / served;
+      request_pos = (lead < target) ? target - lead : 0;
     end
   end
 
   $display(
-      "%s: %0d of %0d requests served, %0d entries between %0d and %0d tCK with bank %0d owing %0d",
+      "%s: %0d of %0d requests served, %0d entries between %0d and %0d tCK with bank %0d owing %0d at the request",
       name, served, REVIEW_T1_ATTEMPTS, reached, window_low, window_high, last_bank,
       REVIEW_T1_POSTPONE - 1);
   wait_jobs(1_000_000);
@@ -223,8 +244,14 @@ task automatic test_review_t1_srx_bank15();
          ));
   end
   if (reached == 0) begin
-    $display("%s: note: no entry landed in the window with bank %0d owing %0d", name, last_bank,
-             REVIEW_T1_POSTPONE - 1);
+    fail($sformatf(
+         "%s: no entry landed between %0d and %0d tCK after a request with bank %0d owing %0d, so the case was not reached",
+         name,
+         window_low,
+         window_high,
+         last_bank,
+         REVIEW_T1_POSTPONE - 1
+         ));
   end
   power_log_on = 1'b0;
 endtask
