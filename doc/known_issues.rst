@@ -166,9 +166,7 @@ No. Item                          Reason and state
                                   for it (top_owed_max_4ch). review_t1_srx_bank15 reaches review
                                   case T1 only when an SRE lands in a window of 83 tCK, so it
                                   aims up to ten requests by the entry times seen so far. In
-                                  ``make test`` the second request landed there. No test or proof
-                                  reaches the round-robin order's catch-up after a self-refresh
-                                  exit.
+                                  ``make test`` the second request landed there.
 18  slang pedantic warnings       Lint runs slang at its default warnings with every warning an
                                   error. Its extra warning groups report about 350 findings that
                                   have not been reviewed.

@@ -407,6 +407,257 @@ task automatic test_review_t5_rr_exit();
 endtask
 
 // ==========================================================================
+// T5. Round-robin order catching up after a self-refresh exit
+// ==========================================================================
+// Round-robin mode, postpone 3 and pull-in 0, idle channel. Power-down is
+// allowed late in an interval. The order then stands at the bank after the
+// last REFPB before PDE, and the ledger runs on, so the banks from there to
+// bank 15 and then bank 0 accrue with no refresh. Self-refresh is requested
+// just after bank 0 accrues again. The banks from the order's position up
+// have not accrued in the new interval and count one more, so the entry
+// pays them, while bank 0 enters owing one. At the exit refresh the order
+// stands at a bank that owes nothing and is not the next to accrue, so it
+// must move past the paid banks to bank 0. The REFPBs after the exit
+// refresh must then go to bank 0 and up in bank order, the banks owing at
+// the exit one tpbR2pbR apart, and every later accrual is met by its REFPB.
+// Accrual times are those of the REFPBs before PDE, moved on by the stay.
+localparam int unsigned REVIEW_T5_PD_BANK = 11;
+localparam int unsigned REVIEW_T5_PD_IDLE = 8;
+localparam int unsigned REVIEW_T5_ORDER_LOW = 6;
+localparam int unsigned REVIEW_T5_CATCH_SLACK_TCK = 64;
+
+task automatic test_review_t5_rr_catch_up();
+  string                  name;
+  logic            [31:0] ref_value;
+  logic            [31:0] owed;
+  longint unsigned        from;
+  longint unsigned        to;
+  longint unsigned        mark;
+  longint unsigned        refpb_tck     [MAX_BANKS];
+  longint unsigned        stagger;
+  longint unsigned        sre_tck;
+  longint unsigned        srx_tck;
+  longint unsigned        refab_tck;
+  longint unsigned        request_tck;
+  longint unsigned        queue_end;
+  int                     index;
+  int                     pde;
+  int                     sre;
+  int                     srx;
+  int                     refab;
+  int                     position;
+  int                     expect_bank;
+  int                     owing_at_exit;
+  int                     served;
+  int                     late;
+  int                     checked;
+  int                     paid          [MAX_BANKS];
+  bit                     seen;
+  bit                     reached;
+  name = "review T5, round-robin order catching up after self-refresh";
+  timing_set.delete();
+  ref_value = ref_ctrl_value(1'b1, REF_ROUND, 3, 0, 4);
+  start_phase(ref_value);
+  power_log(1'b1);
+  add_table(0, 34'h0010_0000, 1024, 128);
+  enable_engine();
+  run_jobs('{new_spec(0, 8, 8, 16, 1'b1)});
+  wait_jobs();
+  wait_cycles(timing_now[T_REFI]);
+  stagger = timing_now[T_REFI] / NUM_BANKS;
+
+  // Power-down allowed from the REFPB of the chosen bank on
+  mark = cycle;
+  do begin
+    index = find_event(0, CMD_REFPB, mark);
+    if (index >= 0 && power_events[0][index].bank != int'(REVIEW_T5_PD_BANK)) begin
+      mark  = power_events[0][index].cycle + 1;
+      index = -1;
+    end
+    if (index < 0) wait_cycles(1);
+  end while (index < 0 && cycle - mark < timing_now[T_REFI]);
+  if (index < 0) fail($sformatf("%s: no REFPB of bank %0d", name, REVIEW_T5_PD_BANK));
+  reg_write(REG_REF_IDLE, REVIEW_T5_PD_IDLE);
+  wait_every_channel(CMD_PDE, mark, timing_now[T_REFI], seen);
+  pde = find_event(0, CMD_PDE, mark);
+  if (pde < 0) begin
+    fail($sformatf("%s: power-down not entered", name));
+    return;
+  end
+
+  // The order's position and the accrual times, from the REFPBs before PDE
+  position = -1;
+  for (int b = 0; b < NUM_BANKS; b++) begin
+    int last;
+    last = -1;
+    for (int i = 0; i < pde; i++)
+    if (power_events[0][i].cmd == CMD_REFPB && power_events[0][i].bank == b) last = i;
+    refpb_tck[b] = (last >= 0) ? review_tck_of(power_events[0][last].cycle) : 0;
+  end
+  for (int i = pde; i >= 0 && position < 0; i--)
+    if (power_events[0][i].cmd == CMD_REFPB) position = (power_events[0][i].bank + 1) % NUM_BANKS;
+
+  // Banks from the position up accrue in power-down, one interval on
+  for (int b = position; b < NUM_BANKS && b > 0; b++) refpb_tck[b] += timing_now[T_REFI];
+  $display("%s: PDE in cycle %0d with the order at bank %0d", name, power_events[0][pde].cycle,
+           position);
+
+  // The request just after bank 0 accrues in the next interval
+  review_wait_tck(refpb_tck[0] + timing_now[T_REFI] + stagger / 2);
+  if (count_events(
+          0, CMD_PDX, power_events[0][pde].cycle
+      ) != 0 || count_events(
+          0, CMD_REFPB, power_events[0][pde].cycle
+      ) != 0)
+    fail($sformatf("%s: the channel left power-down or refreshed before the request", name));
+  set_ref_ctrl(ref_value | (32'(1) << REF_SR_REQ_BIT), from, to);
+  reg_write(REG_REF_IDLE, 0);
+  request_tck = review_tck_of(to);
+  wait_every_channel(CMD_SRE, from, timing_now[T_REFI], seen);
+  sre = find_event(0, CMD_SRE, from);
+  if (sre < 0) begin
+    fail($sformatf("%s: request not served", name));
+    return;
+  end
+  sre_tck = review_tck_of(power_events[0][sre].cycle);
+  foreach (paid[b]) paid[b] = 0;
+  for (int i = pde; i < sre; i++)
+    if (power_events[0][i].cmd == CMD_REFPB) paid[power_events[0][i].bank]++;
+  $display(
+      "%s: request %0d tCK after bank 0 accrued, SRE %0d tCK later, REFPBs for the entry per bank:%s",
+      name, request_tck - refpb_tck[0] - timing_now[T_REFI], sre_tck - request_tck, paid_text(paid
+      ));
+
+  // Stay, exit, and two intervals of round-robin refresh
+  wait_cycles(REVIEW_T5_STAY);
+  set_ref_ctrl(ref_value, from, to);
+  wait_every_channel(CMD_SRX, from, 4000, seen);
+  srx = find_event(0, CMD_SRX, from);
+  if (srx < 0) begin
+    fail($sformatf("%s: self-refresh not left", name));
+    return;
+  end
+  srx_tck = review_tck_of(power_events[0][srx].cycle);
+  review_wait_tck(srx_tck + 2 * timing_now[T_REFI]);
+  refab = find_event(0, CMD_REFAB, power_events[0][srx].cycle);
+  if (refab < 0) begin
+    fail($sformatf("%s: no exit refresh", name));
+    return;
+  end
+  refab_tck = review_tck_of(power_events[0][refab].cycle);
+
+  // The case: at the exit refresh the order stands at a paid bank that has
+  // not accrued again, and bank 0 owes
+  reached   = position >= int'(REVIEW_T5_ORDER_LOW) && paid[0] == 0;
+  for (int b = position; b < NUM_BANKS && b >= 0; b++) if (paid[b] == 0) reached = 1'b0;
+  if (position >= 0 && refpb_tck[position] + timing_now[T_REFI] + srx_tck - sre_tck <= refab_tck)
+    reached = 1'b0;
+  if (!reached)
+    fail($sformatf(
+         "%s: at the exit refresh the order at bank %0d does not stand at a paid bank ahead of its accrual with bank 0 owing, so the case was not reached",
+         name,
+         position
+         ));
+
+  // Order: bank 0 and up, the banks owing at the exit one after another
+  owing_at_exit = 0;
+  for (int b = 0; b < NUM_BANKS; b++)
+    if (refpb_tck[b] + timing_now[T_REFI] < sre_tck ||
+      refpb_tck[b] + timing_now[T_REFI] + srx_tck - sre_tck <= refab_tck)
+      owing_at_exit++;
+  expect_bank = 0;
+  served      = 0;
+  for (int i = refab + 1; i < power_events[0].size() && served < 2 * NUM_BANKS; i++) begin
+    if (power_events[0][i].cmd != CMD_REFPB) continue;
+    if (power_events[0][i].bank != expect_bank) begin
+      fail($sformatf(
+           "%s: REFPB %0d after the exit refresh went to bank %0d, bank %0d expected",
+           name,
+           served,
+           power_events[0][i].bank,
+           expect_bank
+           ));
+      break;
+    end
+    if (served < owing_at_exit && review_tck_of(
+            power_events[0][i].cycle
+        ) > refab_tck + timing_now[T_RFCAB] + (served + 1) * timing_now[T_PBR2PBR] +
+            REVIEW_T5_CATCH_SLACK_TCK)
+      fail($sformatf(
+           "%s: bank %0d, owing at the exit, refreshed %0d tCK after the exit refresh",
+           name,
+           expect_bank,
+           review_tck_of(
+               power_events[0][i].cycle
+           ) - refab_tck
+           ));
+    served++;
+    expect_bank = (expect_bank + 1) % NUM_BANKS;
+  end
+  if (served < 2 * NUM_BANKS)
+    fail($sformatf(
+         "%s: %0d REFPBs in bank order after the exit refresh, %0d expected",
+         name,
+         served,
+         2 * NUM_BANKS
+         ));
+
+  // Lag: every accrual after the catch-up met by its REFPB
+  queue_end = refab_tck + timing_now[T_RFCAB] + owing_at_exit * timing_now[T_PBR2PBR] + stagger;
+  late      = 0;
+  checked   = 0;
+  for (int b = 0; b < NUM_BANKS; b++) begin
+    for (int n = 1; n < 6; n++) begin
+      longint unsigned accrual;
+      bit              met;
+      accrual = refpb_tck[b] + n * timing_now[T_REFI];
+      if (accrual > sre_tck) accrual += srx_tck - sre_tck;
+      if (accrual < queue_end || accrual + REVIEW_T5_CATCH_SLACK_TCK > ddr_tck[0]) continue;
+      checked++;
+      met = 1'b0;
+      for (int i = refab + 1; i < power_events[0].size(); i++) begin
+        longint unsigned at;
+        at = review_tck_of(power_events[0][i].cycle);
+        if (power_events[0][i].cmd == CMD_REFPB && power_events[0][i].bank == b &&
+            at + REVIEW_T5_CATCH_SLACK_TCK >= accrual && at <= accrual + REVIEW_T5_CATCH_SLACK_TCK)
+          met = 1'b1;
+      end
+      if (!met) begin
+        late++;
+        if (late <= 4)
+          fail($sformatf(
+               "%s: bank %0d accrues %0d tCK after the exit refresh with no REFPB within %0d tCK",
+               name,
+               b,
+               accrual - refab_tck,
+               REVIEW_T5_CATCH_SLACK_TCK
+               ));
+      end
+    end
+  end
+  $display(
+      "%s: %0d banks owing at the exit refresh, %0d REFPBs in order from bank 0, %0d later accruals checked, %0d late",
+      name, owing_at_exit, served, checked, late);
+  if (late > 4) fail($sformatf("%s: %0d accruals late in all", name, late));
+  if (checked == 0) fail($sformatf("%s: no accrual in the checked span", name));
+  for (int b = 0; b < NUM_BANKS; b++) begin
+    chan_read(0, CNT_MAX_LAG + 4 * b, owed);
+    if (owed > 3) fail($sformatf("%s: bank %0d owed %0d at most, above the limit", name, b, owed));
+  end
+  review_device_peaks(name);
+  run_jobs('{new_spec(0, 4, 8, 16, 1'b1)});
+  wait_jobs();
+  power_log_on = 1'b0;
+endtask
+
+function automatic string paid_text(int paid[MAX_BANKS]);
+  string text;
+  text = "";
+  for (int b = 0; b < NUM_BANKS; b++) text = {text, $sformatf(" %0d", paid[b])};
+  return text;
+endfunction
+
+// ==========================================================================
 // T2. Watermark drains against a read queue past the age cap
 // ==========================================================================
 // Refresh is off, so the scheduling bound applies to every read, and the
@@ -661,6 +912,7 @@ task automatic run_review_test(string name);
   case (name)
     "review_t1_srx_bank15":   test_review_t1_srx_bank15();
     "review_t5_rr_exit":      test_review_t5_rr_exit();
+    "review_t5_rr_catch_up":  test_review_t5_rr_catch_up();
     "review_t2_drain_repeat": test_review_t2_drain_repeat();
     "init_wait":              test_init_wait();
     "fallback_age":           test_fallback_age();

@@ -25,3 +25,11 @@ review_t2_drain_repeat_C     := dv/model/evn_model.c
 review_t2_drain_repeat_ARGS  := +TEST=review_t2_drain_repeat
 review_t2_drain_repeat_SEED  := 63
 review_t2_drain_repeat_RANDSTATE := evn_top
+
+TESTS += review_t5_rr_catch_up
+review_t5_rr_catch_up_FILES := dv/tb/top.f
+review_t5_rr_catch_up_TOP   := tb_top
+review_t5_rr_catch_up_C     := dv/model/evn_model.c
+review_t5_rr_catch_up_ARGS  := +TEST=review_t5_rr_catch_up
+review_t5_rr_catch_up_SEED  := 66
+review_t5_rr_catch_up_RANDSTATE := evn_top
