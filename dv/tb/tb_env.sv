@@ -68,7 +68,10 @@ bit reset_expected;
 longint unsigned last_record_cycle;
 longint unsigned last_clear_cycle;
 int unsigned host_aborts_seen;
+int unsigned ddr_returns_owed[NUM_CHANNELS];
 longint unsigned release_cycle;
+longint unsigned release_host_reads;
+longint unsigned release_host_writes;
 
 // ==========================================================================
 // Timing table reset values, in tCK
@@ -406,6 +409,87 @@ task automatic release_reset();
   rst_n         = 1'b1;
   release_cycle = cycle;
   wait (u_axil.i_rst_n && u_win.i_rst_n && u_host.i_rst_n);
+endtask
+
+// ==========================================================================
+// Traffic at reset
+// ==========================================================================
+localparam int unsigned BUSY_TIMEOUT = 40_000;
+
+// Waits for one cycle where every channel owes read returns, host reads and
+// writes are open and window writes are unanswered.
+task automatic wait_all_busy();
+  longint unsigned start;
+  bit              busy;
+  start = cycle;
+  do begin
+    @(posedge clk);
+    busy = !u_win.idle() && u_host.reads_outstanding > 0 && u_host.writes_outstanding > 0;
+    foreach (ddr_returns_owed[c]) if (ddr_returns_owed[c] == 0) busy = 1'b0;
+  end while (!busy && cycle - start < BUSY_TIMEOUT);
+  if (!busy) fail("no cycle had every channel, the host port and the window busy at once");
+endtask
+
+// Releases reset with a register read and write, a window write and, if
+// asked, a window read presented in the first cycle after it. Each address
+// and the register write data must be taken at that edge. The window write
+// precedes the init sequence, so it is answered with SLVERR.
+task automatic first_cycle_access(logic [3:0] write_id, longint unsigned write_addr,
+                                  logic [255:0] write_data, bit window_read = 1'b0,
+                                  logic [3:0] read_id = '0, longint unsigned read_addr = 0,
+                                  logic [7:0] read_len = '0);
+  logic        [ 31:0] id_value;
+  bit                  read_ok;
+  bit                  write_ok;
+  bit                  window_read_ok;
+  window_burst         first_write;
+  logic        [255:0] data           [$];
+  logic        [ 31:0] strb           [$];
+  data                    = '{write_data};
+  strb                    = '{'1};
+  first_write             = new();
+  first_write.id          = write_id;
+  first_write.addr        = write_addr;
+  first_write.len         = 0;
+  first_write.size        = 3'd5;
+  first_write.burst       = 2'b01;
+  first_write.data        = data;
+  first_write.strb        = strb;
+  first_write.expect_resp = RESP_SLVERR;
+  window_read_ok          = 1'b1;
+  release_reset();
+  release_host_reads  = u_host.read_bursts;
+  release_host_writes = u_host.write_bursts;
+  u_win.post_now(first_write);
+  fork
+    u_axil.read(REG_ID, id_value, read_ok);
+    u_axil.write(REG_RING_TAIL, 32'd1, write_ok);
+    if (window_read) u_win.read_burst(read_id, read_addr, read_len, window_read_ok);
+    begin
+      @(posedge clk);
+      if (!(axil_arvalid && axil_arready))
+        fail("register read not accepted in the first cycle after reset");
+      if (!(axil_awvalid && axil_awready))
+        fail("register write address not accepted in the first cycle after reset");
+      if (!(axil_wvalid && axil_wready))
+        fail("register write data not accepted in the first cycle after reset");
+      if (!(s_awvalid && s_awready))
+        fail("window write address not accepted in the first cycle after reset");
+      if (window_read && !(s_arvalid && s_arready))
+        fail("window read address not accepted in the first cycle after reset");
+      if (!(m_awready && m_wready && m_arready))
+        $display("note: host memory not ready in the first cycle after reset");
+      if (!(s_wvalid && s_wready))
+        $display("note: window write data waited for its address after reset");
+    end
+  join
+  u_win.wait_done(first_write);
+  reset_expected = 1'b0;
+  if (!read_ok || id_value !== ID_VALUE)
+    fail($sformatf("ID read after reset gave 0x%08h", id_value));
+  if (!write_ok) fail("RING_TAIL write after reset not completed");
+  if (!window_read_ok) fail("window read after reset not completed");
+  reg_expect(REG_RING_TAIL, 1, 32'hffff);
 endtask
 
 function automatic void clear_env(bit keep_buffers = 1'b0);

@@ -230,13 +230,7 @@ endtask
 // 6. Reset in mid-traffic, then an access on each port in the first cycle
 // ==========================================================================
 task automatic test_reset();
-  logic        [ 31:0] id_value;
-  bit                  read_ok;
-  bit                  write_ok;
-  window_burst         first_write;
-  logic        [255:0] data        [$];
-  logic        [ 31:0] strb        [$];
-  int unsigned         rows        [$];
+  int unsigned rows[$];
 
   start_env();
   add_table(0, 34'h0010_0000, 1024, 128);
@@ -261,41 +255,7 @@ task automatic test_reset();
   clear_env(1'b1);
 
   // First cycle after reset
-  data                    = '{256'h5a5a};
-  strb                    = '{'1};
-  first_write             = new();
-  first_write.id          = 4'h6;
-  first_write.addr        = 34'h0000_1000;
-  first_write.len         = 0;
-  first_write.size        = 3'd5;
-  first_write.burst       = 2'b01;
-  first_write.data        = data;
-  first_write.strb        = strb;
-  first_write.expect_resp = RESP_SLVERR;
-  release_reset();
-  u_win.post_now(first_write);
-  fork
-    u_axil.read(REG_ID, id_value, read_ok);
-    u_axil.write(REG_RING_TAIL, 32'd1, write_ok);
-    begin
-      @(posedge clk);
-      if (!(axil_arvalid && axil_arready))
-        fail("register read not accepted in the first cycle after reset");
-      if (!(axil_awvalid && axil_awready && axil_wvalid && axil_wready)) begin
-        fail("register write not accepted in the first cycle after reset");
-      end
-      if (!(s_awvalid && s_awready))
-        fail("window write address not accepted in the first cycle after reset");
-      if (!(s_wvalid && s_wready))
-        $display("note: window write data waited for its address after reset");
-    end
-  join
-  u_win.wait_done(first_write);
-  reset_expected = 1'b0;
-  if (!read_ok || id_value !== ID_VALUE)
-    fail($sformatf("ID read after reset gave 0x%08h", id_value));
-  if (!write_ok) fail("RING_TAIL write after reset not completed");
-  reg_expect(REG_RING_TAIL, 1, 32'hffff);
+  first_cycle_access(4'h6, 34'h0000_1000, 256'h5a5a);
   reg_expect(REG_RING_HEAD, 0, 32'hffff);
   reg_expect(REG_STATUS, 0, 32'hf);
 

@@ -980,59 +980,6 @@ task automatic reset_valids_low(int unsigned cycles);
            bad);
 endtask
 
-// Register write and read, window write and read, all presented in the
-// first cycle after reset
-task automatic first_cycle_every_port();
-  logic        [ 31:0] id_value;
-  bit                  read_ok;
-  bit                  write_ok;
-  bit                  window_read_ok;
-  window_burst         first_write;
-  logic        [255:0] data           [$];
-  logic        [ 31:0] strb           [$];
-  data                    = '{{8{$urandom}}};
-  strb                    = '{'1};
-  first_write             = new();
-  first_write.id          = 4'h5;
-  first_write.addr        = 34'h0000_3000;
-  first_write.len         = 0;
-  first_write.size        = 3'd5;
-  first_write.burst       = 2'b01;
-  first_write.data        = data;
-  first_write.strb        = strb;
-  first_write.expect_resp = RESP_SLVERR;
-  release_reset();
-  u_win.post_now(first_write);
-  fork
-    u_axil.read(REG_ID, id_value, read_ok);
-    u_axil.write(REG_RING_TAIL, 32'd1, write_ok);
-    u_win.read_burst(4'h7, 34'h0000_0400, 8'd2, window_read_ok);
-    begin
-      @(posedge clk);
-      if (!(axil_arvalid && axil_arready))
-        fail("register read not accepted in the first cycle after reset");
-      if (!(axil_awvalid && axil_awready))
-        fail("register write address not accepted in the first cycle after reset");
-      if (!(axil_wvalid && axil_wready))
-        fail("register write data not accepted in the first cycle after reset");
-      if (!(s_awvalid && s_awready))
-        fail("window write address not accepted in the first cycle after reset");
-      if (!(s_arvalid && s_arready))
-        fail("window read address not accepted in the first cycle after reset");
-      if (!(m_awready && m_wready && m_arready))
-        $display("note: host memory not ready in the first cycle after reset");
-      if (!(s_wvalid && s_wready))
-        $display("note: window write data waited for its address after reset");
-    end
-  join
-  u_win.wait_done(first_write);
-  if (!read_ok || id_value !== ID_VALUE)
-    fail($sformatf("ID read after reset gave 0x%08h", id_value));
-  if (!write_ok) fail("RING_TAIL write after reset not completed");
-  if (!window_read_ok) fail("window read after reset not completed");
-  reg_expect(REG_RING_TAIL, 1, 32'hffff);
-endtask
-
 task automatic quiet_traffic();
   int unsigned rows[$];
   run_jobs('{new_spec(QUIET_TABLE, 32, 24, 48, 1'b1), new_spec(QUIET_TABLE, 32, 24, 48),
@@ -1053,10 +1000,8 @@ task automatic quiet_settings();
 endtask
 
 task automatic test_reset_quiet();
-  longint unsigned start;
   longint unsigned host_reads;
   longint unsigned host_writes;
-  bit              busy;
 
   start_phase(ref_ctrl_value(1'b1, REF_PER_BANK, 6, 4, 3));
   quiet_settings();
@@ -1076,13 +1021,7 @@ task automatic test_reset_quiet();
     quiet_traffic();
 
     // Rows in flight on every channel, host and window transfers open
-    start = cycle;
-    do begin
-      @(posedge clk);
-      busy = !u_win.idle() && u_host.reads_outstanding > 0 && u_host.writes_outstanding > 0;
-      foreach (ddr_returns_owed[c]) if (ddr_returns_owed[c] == 0) busy = 1'b0;
-    end while (!busy && cycle - start < BUSY_TIMEOUT);
-    if (!busy) fail("no cycle had every channel, the host port and the window busy at once");
+    wait_all_busy();
     monitor_run    = 1'b0;
     reset_expected = 1'b1;
     reset_cycles   = (n == 0) ? 1 : $urandom_range(12, 2);
@@ -1095,7 +1034,7 @@ task automatic test_reset_quiet();
     clear_env(1'b1);
     host_reads  = u_host.read_bursts;
     host_writes = u_host.write_bursts;
-    first_cycle_every_port();
+    first_cycle_access(4'h5, 34'h0000_3000, {8{$urandom}}, 1'b1, 4'h7, 34'h0000_0400, 8'd2);
     reset_expected = 1'b0;
 
     // Registers at reset values and the engine quiet

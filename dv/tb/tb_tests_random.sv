@@ -8,7 +8,6 @@
 int unsigned phy_latency_min;
 int unsigned phy_latency_max;
 event phy_latency_event;
-int unsigned ddr_returns_owed[NUM_CHANNELS];
 int unsigned ddr_early_commands[NUM_CHANNELS];
 logic [NUM_CHANNELS-1:0][ROB_LINE_W-1:0] offered_tag;
 
@@ -168,27 +167,13 @@ endtask
 // ==========================================================================
 // Reset with rows in flight on every channel
 // ==========================================================================
-localparam int unsigned BUSY_TIMEOUT = 40_000;
-
 task automatic test_reset_all();
   localparam int unsigned TABLE_ID = 9;
-  logic            [ 31:0] id_value;
-  logic            [ 31:0] cycles_value;
-  longint unsigned         cycles_low;
-  longint unsigned         cycles_high;
-  bit                      read_ok;
-  bit                      write_ok;
-  bit                      window_read_ok;
-  bit                      busy;
-  window_burst             first_write;
-  logic            [255:0] data                   [$];
-  logic            [ 31:0] strb                   [$];
-  int unsigned             rows                   [$];
-  int unsigned             reset_cycles;
-  longint unsigned         start;
-  longint unsigned         release_cycle;
-  longint unsigned         host_reads_at_release;
-  longint unsigned         host_writes_at_release;
+  logic            [31:0] cycles_value;
+  longint unsigned        cycles_low;
+  longint unsigned        cycles_high;
+  int unsigned            rows         [$];
+  int unsigned            reset_cycles;
 
   // Registers off their reset values, slow activates and slow host
   // responses, so that work piles up in every channel
@@ -220,13 +205,7 @@ task automatic test_reset_all();
 
   // Every channel owes read returns, host reads and writes are open and
   // window writes are unanswered, all in one cycle
-  start = cycle;
-  do begin
-    @(posedge clk);
-    busy = !u_win.idle() && u_host.reads_outstanding > 0 && u_host.writes_outstanding > 0;
-    foreach (ddr_returns_owed[c]) if (ddr_returns_owed[c] == 0) busy = 1'b0;
-  end while (!busy && cycle - start < BUSY_TIMEOUT);
-  if (!busy) fail("no cycle had every channel, the host port and the window busy at once");
+  wait_all_busy();
   monitor_run    = 1'b0;
   reset_expected = 1'b1;
   $display(
@@ -243,48 +222,7 @@ task automatic test_reset_all();
   clear_env(1'b1);
 
   // First cycle after reset: register read and write, window write and read
-  data                    = '{{8{$urandom}}};
-  strb                    = '{'1};
-  first_write             = new();
-  first_write.id          = 4'h6;
-  first_write.addr        = 34'h0000_1000;
-  first_write.len         = 0;
-  first_write.size        = 3'd5;
-  first_write.burst       = 2'b01;
-  first_write.data        = data;
-  first_write.strb        = strb;
-  first_write.expect_resp = RESP_SLVERR;
-  release_reset();
-  release_cycle          = cycle;
-  host_reads_at_release  = u_host.read_bursts;
-  host_writes_at_release = u_host.write_bursts;
-  u_win.post_now(first_write);
-  fork
-    u_axil.read(REG_ID, id_value, read_ok);
-    u_axil.write(REG_RING_TAIL, 32'd1, write_ok);
-    u_win.read_burst(4'h9, 34'h0000_0200, 8'd1, window_read_ok);
-    begin
-      @(posedge clk);
-      if (!(axil_arvalid && axil_arready))
-        fail("register read not accepted in the first cycle after reset");
-      if (!(axil_awvalid && axil_awready && axil_wvalid && axil_wready)) begin
-        fail("register write not accepted in the first cycle after reset");
-      end
-      if (!(s_awvalid && s_awready))
-        fail("window write address not accepted in the first cycle after reset");
-      if (!(s_arvalid && s_arready))
-        fail("window read address not accepted in the first cycle after reset");
-      if (!(s_wvalid && s_wready))
-        $display("note: window write data waited for its address after reset");
-    end
-  join
-  u_win.wait_done(first_write);
-  reset_expected = 1'b0;
-  if (!read_ok || id_value !== ID_VALUE)
-    fail($sformatf("ID read after reset gave 0x%08h", id_value));
-  if (!write_ok) fail("RING_TAIL write after reset not completed");
-  if (!window_read_ok) fail("window read after reset not completed");
-  reg_expect(REG_RING_TAIL, 1, 32'hffff);
+  first_cycle_access(4'h6, 34'h0000_1000, {8{$urandom}}, 1'b1, 4'h9, 34'h0000_0200, 8'd1);
 
   // Every register back at its reset value and the engine quiet
   check_reset_values(TABLE_ID);
@@ -300,11 +238,11 @@ task automatic test_reset_all();
          ));
   end
   wait_cycles(200);
-  if (u_host.read_bursts != host_reads_at_release || u_host.write_bursts != host_writes_at_release) begin
+  if (u_host.read_bursts != release_host_reads || u_host.write_bursts != release_host_writes) begin
     fail($sformatf(
          "host port issued %0d reads and %0d writes after reset with CTRL.ENABLE clear",
-         u_host.read_bursts - host_reads_at_release,
-         u_host.write_bursts - host_writes_at_release
+         u_host.read_bursts - release_host_reads,
+         u_host.write_bursts - release_host_writes
          ));
   end
   foreach (ddr_early_commands[c]) begin
