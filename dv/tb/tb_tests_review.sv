@@ -424,9 +424,10 @@ endtask
 localparam int unsigned REVIEW_T5_PD_BANK = 11;
 localparam int unsigned REVIEW_T5_PD_IDLE = 8;
 localparam int unsigned REVIEW_T5_ORDER_LOW = 6;
+localparam int unsigned REVIEW_T5_BEHIND = 4;
 localparam int unsigned REVIEW_T5_CATCH_SLACK_TCK = 64;
 
-task automatic test_review_t5_rr_catch_up();
+task automatic review_t5_order_phase(bit behind);
   string                  name;
   logic            [31:0] ref_value;
   logic            [31:0] owed;
@@ -452,9 +453,11 @@ task automatic test_review_t5_rr_catch_up();
   int                     late;
   int                     checked;
   int                     paid          [MAX_BANKS];
+  longint unsigned        first_refpb   [        $];
   bit                     seen;
   bit                     reached;
-  name = "review T5, round-robin order catching up after self-refresh";
+  name = behind ? "review T5, round-robin order behind owing banks after self-refresh" :
+      "review T5, round-robin order catching up after self-refresh";
   timing_set.delete();
   ref_value = ref_ctrl_value(1'b1, REF_ROUND, 3, 0, 4);
   start_phase(ref_value);
@@ -502,8 +505,15 @@ task automatic test_review_t5_rr_catch_up();
   $display("%s: PDE in cycle %0d with the order at bank %0d", name, power_events[0][pde].cycle,
            position);
 
-  // The request just after bank 0 accrues in the next interval
-  review_wait_tck(refpb_tck[0] + timing_now[T_REFI] + stagger / 2);
+  // The request just after bank 0 accrues in the next interval, or late
+  // enough that the order's bank accrues again before the exit refresh
+  if (position < int'(REVIEW_T5_ORDER_LOW)) begin
+    fail($sformatf("%s: PDE with the order at bank %0d, so the case was not reached", name, position
+         ));
+    return;
+  end
+  review_wait_tck(
+      refpb_tck[behind?position-REVIEW_T5_BEHIND : 0] + timing_now[T_REFI] + stagger / 2);
   if (count_events(
           0, CMD_PDX, power_events[0][pde].cycle
       ) != 0 || count_events(
@@ -546,28 +556,59 @@ task automatic test_review_t5_rr_catch_up();
   end
   refab_tck = review_tck_of(power_events[0][refab].cycle);
 
-  // The case: at the exit refresh the order stands at a paid bank that has
-  // not accrued again, and bank 0 owes
-  reached   = position >= int'(REVIEW_T5_ORDER_LOW) && paid[0] == 0;
-  for (int b = position; b < NUM_BANKS && b >= 0; b++) if (paid[b] == 0) reached = 1'b0;
-  if (position >= 0 && refpb_tck[position] + timing_now[T_REFI] + srx_tck - sre_tck <= refab_tck)
+  // Banks owing at the exit and their first REFPB after it
+  owing_at_exit = 0;
+  first_refpb.delete();
+  for (int b = 0; b < NUM_BANKS; b++) begin
+    if (refpb_tck[b] + timing_now[T_REFI] < sre_tck ||
+        refpb_tck[b] + timing_now[T_REFI] + srx_tck - sre_tck <= refab_tck) begin
+      int first;
+      first = -1;
+      owing_at_exit++;
+      for (int i = refab + 1; i < power_events[0].size() && first < 0; i++)
+      if (power_events[0][i].cmd == CMD_REFPB && power_events[0][i].bank == b) first = i;
+      first_refpb.push_back((first < 0) ? ddr_tck[0] : review_tck_of(power_events[0][first].cycle));
+    end
+  end
+
+  // The case: at the exit refresh the order stands at a paid bank, and
+  // bank 0 owes. Ahead of the order's bank's accrual the order must move
+  // past the paid banks. When behind, every bank before the order's bank
+  // owes, and the order stands at the next bank to accrue.
+  reached = paid[0] == 0;
+  for (int b = position; b < NUM_BANKS; b++) if (paid[b] == 0) reached = 1'b0;
+  if (behind ? owing_at_exit < position :
+      refpb_tck[position] + timing_now[T_REFI] + srx_tck - sre_tck <= refab_tck)
     reached = 1'b0;
   if (!reached)
     fail($sformatf(
-         "%s: at the exit refresh the order at bank %0d does not stand at a paid bank ahead of its accrual with bank 0 owing, so the case was not reached",
+         "%s: at the exit refresh the order stands at bank %0d with %0d banks owing, so the case was not reached",
          name,
-         position
+         position,
+         owing_at_exit
          ));
 
-  // Order: bank 0 and up, the banks owing at the exit one after another
-  owing_at_exit = 0;
-  for (int b = 0; b < NUM_BANKS; b++)
-    if (refpb_tck[b] + timing_now[T_REFI] < sre_tck ||
-      refpb_tck[b] + timing_now[T_REFI] + srx_tck - sre_tck <= refab_tck)
-      owing_at_exit++;
+  // Every bank owing at the exit refreshed at once, one tpbR2pbR apart
+  first_refpb.sort();
+  foreach (first_refpb[k]) begin
+    if (first_refpb[k] > refab_tck + timing_now[T_RFCAB] + (k + 1) * timing_now[T_PBR2PBR] +
+        REVIEW_T5_CATCH_SLACK_TCK)
+      fail($sformatf(
+           "%s: of %0d banks owing at the exit refresh, number %0d was refreshed %0d tCK after it, more than %0d",
+           name,
+           owing_at_exit,
+           k + 1,
+           first_refpb[k] - refab_tck,
+           timing_now[T_RFCAB] + (k + 1) * timing_now[T_PBR2PBR] + REVIEW_T5_CATCH_SLACK_TCK
+           ));
+  end
+
+  // Order: bank 0 and up, one bank after another
   expect_bank = 0;
   served      = 0;
-  for (int i = refab + 1; i < power_events[0].size() && served < 2 * NUM_BANKS; i++) begin
+  for (
+      int i = refab + 1; i < power_events[0].size() && served < 2 * NUM_BANKS && !behind; i++
+  ) begin
     if (power_events[0][i].cmd != CMD_REFPB) continue;
     if (power_events[0][i].bank != expect_bank) begin
       fail($sformatf(
@@ -579,22 +620,10 @@ task automatic test_review_t5_rr_catch_up();
            ));
       break;
     end
-    if (served < owing_at_exit && review_tck_of(
-            power_events[0][i].cycle
-        ) > refab_tck + timing_now[T_RFCAB] + (served + 1) * timing_now[T_PBR2PBR] +
-            REVIEW_T5_CATCH_SLACK_TCK)
-      fail($sformatf(
-           "%s: bank %0d, owing at the exit, refreshed %0d tCK after the exit refresh",
-           name,
-           expect_bank,
-           review_tck_of(
-               power_events[0][i].cycle
-           ) - refab_tck
-           ));
     served++;
     expect_bank = (expect_bank + 1) % NUM_BANKS;
   end
-  if (served < 2 * NUM_BANKS)
+  if (served < 2 * NUM_BANKS && !behind)
     fail($sformatf(
          "%s: %0d REFPBs in bank order after the exit refresh, %0d expected",
          name,
@@ -636,8 +665,8 @@ task automatic test_review_t5_rr_catch_up();
     end
   end
   $display(
-      "%s: %0d banks owing at the exit refresh, %0d REFPBs in order from bank 0, %0d later accruals checked, %0d late",
-      name, owing_at_exit, served, checked, late);
+      "%s: %0d banks owing at the exit refresh, %0d REFPBs in order from bank 0%s, %0d later accruals checked, %0d late",
+      name, owing_at_exit, served, behind ? " (not checked)" : "", checked, late);
   if (late > 4) fail($sformatf("%s: %0d accruals late in all", name, late));
   if (checked == 0) fail($sformatf("%s: no accrual in the checked span", name));
   for (int b = 0; b < NUM_BANKS; b++) begin
@@ -648,6 +677,14 @@ task automatic test_review_t5_rr_catch_up();
   run_jobs('{new_spec(0, 4, 8, 16, 1'b1)});
   wait_jobs();
   power_log_on = 1'b0;
+endtask
+
+task automatic test_review_t5_rr_catch_up();
+  review_t5_order_phase(1'b0);
+endtask
+
+task automatic test_review_t5_rr_behind();
+  review_t5_order_phase(1'b1);
 endtask
 
 function automatic string paid_text(int paid[MAX_BANKS]);
@@ -913,6 +950,7 @@ task automatic run_review_test(string name);
     "review_t1_srx_bank15":   test_review_t1_srx_bank15();
     "review_t5_rr_exit":      test_review_t5_rr_exit();
     "review_t5_rr_catch_up":  test_review_t5_rr_catch_up();
+    "review_t5_rr_behind":    test_review_t5_rr_behind();
     "review_t2_drain_repeat": test_review_t2_drain_repeat();
     "init_wait":              test_init_wait();
     "fallback_age":           test_fallback_age();

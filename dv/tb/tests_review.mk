@@ -33,3 +33,11 @@ review_t5_rr_catch_up_C     := dv/model/evn_model.c
 review_t5_rr_catch_up_ARGS  := +TEST=review_t5_rr_catch_up
 review_t5_rr_catch_up_SEED  := 66
 review_t5_rr_catch_up_RANDSTATE := evn_top
+
+TESTS += review_t5_rr_behind
+review_t5_rr_behind_FILES := dv/tb/top.f
+review_t5_rr_behind_TOP   := tb_top
+review_t5_rr_behind_C     := dv/model/evn_model.c
+review_t5_rr_behind_ARGS  := +TEST=review_t5_rr_behind
+review_t5_rr_behind_SEED  := 68
+review_t5_rr_behind_RANDSTATE := evn_top
