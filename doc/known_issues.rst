@@ -81,8 +81,8 @@ No. Test or proof                 Reason and state
                                   refreshed as soon as its refresh accrues does not follow from its
                                   rule here. review_t5_rr_catch_up, where the order stands at a
                                   paid bank ahead of the next bank to accrue, passes.
-7   top_reset_quiet_4ch           Fails at the base of this branch with the same 13 errors as with
-                                  the testbench changes of this branch. After the first reset, held
+7   top_reset_quiet_4ch           Fails with the same 13 errors before and after its first-cycle
+                                  check moved into the test environment. After the first reset, held
                                   one cycle with 322 window writes open, the table is reloaded and
                                   the first job's vectors differ from the model from bag 0 on
                                   (element 0 written 0x503b, model 0x5142). The second round then
@@ -213,7 +213,8 @@ No. Item                          Reason and state
                                   less than one tREFI after the last MRW of the init sequence,
                                   which the specification does not require. A longer init table
                                   wait would let the device run ahead of the ledger, in all-bank
-                                  mode once it passes about tREFI minus tXSR.
+                                  mode once it passes about tREFI minus tXSR. The longest wait the
+                                  table allows is item 5.
 24  Simulator restarts under      Under memory pressure the simulator of ``make test`` can restart
     memory pressure               a run after an internal fault and print that the output before
                                   the restart is not to be trusted. The runs seen ended normally.
