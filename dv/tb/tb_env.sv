@@ -492,6 +492,67 @@ task automatic first_cycle_access(logic [3:0] write_id, longint unsigned write_a
   reg_expect(REG_RING_TAIL, 1, 32'hffff);
 endtask
 
+// ==========================================================================
+// Jobs kept ahead of the engine
+// ==========================================================================
+// Every row a job names goes into the device models through the backdoor
+// the first time. The row filter keeps rows off those that updates write,
+// in the banks below full_banks, or in bank group 0.
+typedef enum int {
+  ROWS_NOT_UPDATED,
+  ROWS_LOW_BANKS,
+  ROWS_GROUP_ZERO
+} row_filter_e;
+
+bit          jobs_posting;
+bit          perf_row_seen          [int unsigned];
+bit          perf_update_row        [int unsigned];
+int unsigned full_banks = NUM_BANKS;
+
+function automatic job_spec backdoor_job(table_info t, row_filter_e filter, int unsigned bags,
+                                         int unsigned bag_rows);
+  job_spec s;
+  s          = new();
+  s.table_id = t.id;
+  if (filter == ROWS_LOW_BANKS) s.weighted = 1'b1;
+  if (filter == ROWS_GROUP_ZERO) s.weighted = $urandom_range(1);
+  for (int b = 0; b < bags; b++) s.bag_len.push_back(bag_rows);
+  for (int p = 0; p < bags * bag_rows; p++) begin
+    int unsigned row;
+    bit          keep;
+    do begin
+      row = $urandom_range(t.rows - 1);
+      case (filter)
+        ROWS_LOW_BANKS:  keep = flat_bank_of(t.base + 32 * longint'(row) * t.stride) < full_banks;
+        ROWS_GROUP_ZERO: keep = gap_bank_group(t.base / 32 + longint'(row) * t.stride) == 0;
+        default:         keep = !perf_update_row.exists(row);
+      endcase
+    end while (!keep);
+    s.fixed_index.push_back(row);
+    if (!perf_row_seen.exists(row)) begin
+      perf_row_seen[row] = 1'b1;
+      backdoor_record(t, row);
+    end
+  end
+  return s;
+endfunction
+
+// Keeps a few jobs ahead of the engine while jobs_posting is set, so the
+// tail after a measured window stays short.
+task automatic post_jobs_ahead(table_info t, row_filter_e filter, int unsigned bags,
+                               int unsigned bag_rows, int unsigned ahead);
+  while (jobs_posting) begin
+    if (jobs.size() - jobs_checked < ahead) begin
+      job_spec s;
+      s = backdoor_job(t, filter, bags, bag_rows);
+      wait_cycles(2);
+      run_jobs('{s});
+    end else begin
+      wait_cycles(32);
+    end
+  end
+endtask
+
 function automatic void clear_env(bit keep_buffers = 1'b0);
   jobs.delete();
   jobs_checked      = 0;

@@ -303,8 +303,6 @@ localparam int unsigned FULL_BAG_ROWS = 64;
 localparam int unsigned FULL_AHEAD = 3;
 localparam int unsigned FULL_ROWS = 1 << 22;
 
-bit full_posting;
-int unsigned full_banks = NUM_BANKS;
 
 function automatic int unsigned flat_bank_of(longint unsigned addr);
   longint unsigned burst;
@@ -313,41 +311,6 @@ function automatic int unsigned flat_bank_of(longint unsigned addr);
   return (burst % NUM_BANK_GROUPS) * (NUM_BANKS / NUM_BANK_GROUPS) +
       (burst / NUM_BANK_GROUPS) % (NUM_BANKS / NUM_BANK_GROUPS);
 endfunction
-
-function automatic job_spec full_job(table_info t);
-  job_spec s;
-  s          = new();
-  s.table_id = t.id;
-  s.weighted = 1'b1;
-  for (int b = 0; b < FULL_BAGS; b++) s.bag_len.push_back(FULL_BAG_ROWS);
-  for (int p = 0; p < FULL_BAGS * FULL_BAG_ROWS; p++) begin
-    int unsigned row;
-    row = $urandom_range(t.rows - 1);
-    while (flat_bank_of(
-        t.base + 32 * longint'(row) * t.stride
-    ) >= full_banks)
-    row = $urandom_range(t.rows - 1);
-    s.fixed_index.push_back(row);
-    if (!perf_row_seen.exists(row)) begin
-      perf_row_seen[row] = 1'b1;
-      backdoor_record(t, row);
-    end
-  end
-  return s;
-endfunction
-
-task automatic full_post_jobs(table_info t);
-  while (full_posting) begin
-    if (jobs.size() - jobs_checked < FULL_AHEAD) begin
-      job_spec s;
-      s = full_job(t);
-      wait_cycles(2);
-      run_jobs('{s});
-    end else begin
-      wait_cycles(32);
-    end
-  end
-endtask
 
 task automatic wait_queues_full(string name, int unsigned slack);
   longint unsigned start;
@@ -445,9 +408,9 @@ task automatic test_drain_aged();
   perf_row_seen.delete();
   enable_engine();
   full_banks   = NUM_BANKS / NUM_BANK_GROUPS;
-  full_posting = 1'b1;
+  jobs_posting = 1'b1;
   fork
-    full_post_jobs(gather);
+    post_jobs_ahead(gather, ROWS_LOW_BANKS, FULL_BAGS, FULL_BAG_ROWS, FULL_AHEAD);
   join_none
   wait_queues_full(name, RQ_DEPTH / 2);
   clear_drain_log();
@@ -464,7 +427,7 @@ task automatic test_drain_aged();
     u_win.wait_idle();
     wait_cycles(400);
   end
-  full_posting = 1'b0;
+  jobs_posting = 1'b0;
   full_banks = NUM_BANKS;
   drain_log_on = 1'b0;
 
@@ -553,9 +516,9 @@ task automatic test_drain_rate();
   perf_row_seen.delete();
   enable_engine();
   full_banks   = NUM_BANKS / NUM_BANK_GROUPS;
-  full_posting = 1'b1;
+  jobs_posting = 1'b1;
   fork
-    full_post_jobs(gather);
+    post_jobs_ahead(gather, ROWS_LOW_BANKS, FULL_BAGS, FULL_BAG_ROWS, FULL_AHEAD);
   join_none
   wait_queues_full(name, RQ_DEPTH / 2);
   clear_drain_log();
@@ -579,7 +542,7 @@ task automatic test_drain_rate();
   $display("%s: %0d bursts of %0d writes over %0d cycles, %0.3f writes per cycle", name,
            u_win.writes_posted - window_posted, PAGE_BURSTS, cycle - mark,
            real'(PAGE_BURSTS * (u_win.writes_posted - window_posted)) / real'(cycle - mark));
-  full_posting = 1'b0;
+  jobs_posting = 1'b0;
   full_banks   = NUM_BANKS;
   u_win.wait_idle();
   wait_jobs(1_000_000);

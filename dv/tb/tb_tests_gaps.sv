@@ -75,42 +75,6 @@ localparam int unsigned GROUP_BAGS = 32;
 localparam int unsigned GROUP_BAG_ROWS = 32;
 localparam int unsigned GROUP_AHEAD = 3;
 
-bit group_posting;
-
-function automatic job_spec group_job(table_info t);
-  job_spec s;
-  s          = new();
-  s.table_id = t.id;
-  s.weighted = $urandom_range(1);
-  for (int b = 0; b < GROUP_BAGS; b++) s.bag_len.push_back(GROUP_BAG_ROWS);
-  for (int p = 0; p < GROUP_BAGS * GROUP_BAG_ROWS; p++) begin
-    int unsigned row;
-    do
-    row = $urandom_range(t.rows - 1);
-    while (gap_bank_group(
-        t.base / 32 + longint'(row) * t.stride
-    ) != 0);
-    s.fixed_index.push_back(row);
-    if (!perf_row_seen.exists(row)) begin
-      perf_row_seen[row] = 1'b1;
-      backdoor_record(t, row);
-    end
-  end
-  return s;
-endfunction
-
-task automatic group_post_jobs(table_info t);
-  while (group_posting) begin
-    if (jobs.size() - jobs_checked < GROUP_AHEAD) begin
-      job_spec s;
-      s = group_job(t);
-      wait_cycles(2);
-      run_jobs('{s});
-    end else begin
-      wait_cycles(32);
-    end
-  end
-endtask
 
 // ==========================================================================
 // Round-robin refresh in bank order under reads
@@ -152,17 +116,17 @@ task automatic round_phase(bit grouped);
     t = new_table(0, 0, GROUP_ROWS, 128, 4);
     program_table(t);
     enable_engine();
-    group_posting = 1'b1;
+    jobs_posting = 1'b1;
     fork
-      group_post_jobs(t);
+      post_jobs_ahead(t, ROWS_GROUP_ZERO, GROUP_BAGS, GROUP_BAG_ROWS, GROUP_AHEAD);
     join_none
   end else begin
     t = new_table(0, 0, PERF_TABLE_BYTES / 96, 128, 3);
     program_table(t);
     enable_engine();
-    perf_posting = 1'b1;
+    jobs_posting = 1'b1;
     fork
-      perf_post_jobs(t);
+      post_jobs_ahead(t, ROWS_NOT_UPDATED, PERF_BAGS, PERF_BAG_ROWS, PERF_JOBS_AHEAD);
     join_none
   end
   wait_cycles(ROUND_WARMUP);
@@ -244,8 +208,7 @@ task automatic round_phase(bit grouped);
   end
 
   // Paid once the reads end
-  perf_posting  = 1'b0;
-  group_posting = 1'b0;
+  jobs_posting = 1'b0;
   wait_cycles(64);
   wait_jobs(1_000_000);
   wait_cycles(ROUND_PAY * timing_now[T_REFI] / 2);
@@ -821,9 +784,9 @@ task automatic test_owed_max();
   t = new_table(0, 0, GROUP_ROWS, 128, 4);
   program_table(t);
   enable_engine();
-  group_posting = 1'b1;
+  jobs_posting = 1'b1;
   fork
-    group_post_jobs(t);
+    post_jobs_ahead(t, ROWS_GROUP_ZERO, GROUP_BAGS, GROUP_BAG_ROWS, GROUP_AHEAD);
   join_none
 
   // Climb to the limit, against the device's largest debt
@@ -889,7 +852,7 @@ task automatic test_owed_max();
       end
     end
   end
-  group_posting = 1'b0;
+  jobs_posting = 1'b0;
   wait_cycles(64);
   wait_jobs(1_000_000);
   compare_refresh_counters();
@@ -919,15 +882,15 @@ task automatic test_owed_max();
   end
 
   // Back at the limit under reads
-  group_posting = 1'b1;
+  jobs_posting = 1'b1;
   fork
-    group_post_jobs(t);
+    post_jobs_ahead(t, ROWS_GROUP_ZERO, GROUP_BAGS, GROUP_BAG_ROWS, GROUP_AHEAD);
   join_none
   max_wait_forced(name, none, forced_now);
   wait_cycles(timing_now[T_REFI] / 2);
   max_read_owed(third);
   max_check_ceiling(name, "after CTRL.CLEAR", third);
-  group_posting = 1'b0;
+  jobs_posting = 1'b0;
   wait_cycles(64);
   wait_jobs(1_000_000);
 endtask

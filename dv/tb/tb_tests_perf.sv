@@ -43,10 +43,7 @@ typedef struct {
   logic [LINE_W-1:0] data;
 } backdoor_line_t;
 
-backdoor_line_t  backdoor_q          [NUM_CHANNELS] [$];
-bit              perf_row_seen       [int unsigned];
-bit              perf_update_row     [int unsigned];
-bit              perf_posting;
+backdoor_line_t  backdoor_q          [NUM_CHANNELS][$];
 
 // Window write stalls, for the update share
 longint unsigned window_stall_cycles;
@@ -93,38 +90,6 @@ endfunction
 // Bags of 64 uniform random rows over the whole table, less the update
 // rows. Rows are loaded as a job first names them, so the load grows with
 // the rows read.
-function automatic job_spec perf_job(table_info t);
-  job_spec s;
-  s          = new();
-  s.table_id = t.id;
-  for (int b = 0; b < PERF_BAGS; b++) s.bag_len.push_back(PERF_BAG_ROWS);
-  for (int p = 0; p < PERF_BAGS * PERF_BAG_ROWS; p++) begin
-    int unsigned row;
-    do row = $urandom_range(t.rows - 1); while (perf_update_row.exists(row));
-    s.fixed_index.push_back(row);
-    if (!perf_row_seen.exists(row)) begin
-      perf_row_seen[row] = 1'b1;
-      backdoor_record(t, row);
-    end
-  end
-  return s;
-endfunction
-
-// Keeps a few jobs ahead of the engine, so the tail after the window stays
-// short.
-task automatic perf_post_jobs(table_info t);
-  while (perf_posting) begin
-    if (jobs.size() - jobs_checked < PERF_JOBS_AHEAD) begin
-      job_spec s;
-      s = perf_job(t);
-      wait_cycles(2);
-      run_jobs('{s});
-    end else begin
-      wait_cycles(32);
-    end
-  end
-endtask
-
 // ==========================================================================
 // One measured configuration
 // ==========================================================================
@@ -227,9 +192,9 @@ task automatic test_perf();
 
   // Traffic
   enable_engine();
-  perf_posting = 1'b1;
+  jobs_posting = 1'b1;
   fork
-    perf_post_jobs(t);
+    post_jobs_ahead(t, ROWS_NOT_UPDATED, PERF_BAGS, PERF_BAG_ROWS, PERF_JOBS_AHEAD);
   join_none
   if (percent > 0) begin
     updates_run = 1'b1;
@@ -270,7 +235,7 @@ task automatic test_perf();
   end
   for (int c = 0; c < NUM_CHANNELS; c++) bracket_counter(c, engine_end[c], phy_mark[c]);
   drain_watch(1'b0);
-  perf_posting = 1'b0;
+  jobs_posting = 1'b0;
   updates_run  = 1'b0;
 
   // Figures
