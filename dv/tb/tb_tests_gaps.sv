@@ -981,11 +981,16 @@ task automatic reset_valids_low(int unsigned cycles);
 endtask
 
 task automatic quiet_traffic();
-  int unsigned rows[$];
+  int unsigned     rows        [$];
+  longint unsigned host_writes;
+  host_writes = u_host.write_bursts;
   run_jobs('{new_spec(QUIET_TABLE, 32, 24, 48, 1'b1), new_spec(QUIET_TABLE, 32, 24, 48),
            new_spec(QUIET_TABLE, 32, 24, 48, 1'b1), new_spec(QUIET_TABLE, 32, 24, 48)});
   for (int r = 600; r < 760; r++) rows.push_back(r);
-  while (u_host.write_bursts < 3) @(posedge clk);
+
+  // Hold the updates until these jobs write output. The host burst count
+  // runs on across resets, so it is taken relative to its value here.
+  while (u_host.write_bursts < host_writes + 3) @(posedge clk);
   load_table(tables[QUIET_TABLE], rows, 4, 1, 1'b0);
 endtask
 
