@@ -81,13 +81,6 @@ No. Test or proof                 Reason and state
                                   refreshed as soon as its refresh accrues does not follow from its
                                   rule here. review_t5_rr_catch_up, where the order stands at a
                                   paid bank ahead of the next bank to accrue, passes.
-7   top_reset_quiet_4ch           Fails with the same 13 errors before and after its first-cycle
-                                  check moved into the test environment. After the first reset, held
-                                  one cycle with 322 window writes open, the table is reloaded and
-                                  the first job's vectors differ from the model from bag 0 on
-                                  (element 0 written 0x503b, model 0x5142). The second round then
-                                  finds no cycle with every port busy. The cause was not looked
-                                  for.
 === ============================= =================================================================
 
 1.2 Targets and sign-off steps
@@ -98,7 +91,7 @@ The items below are missed targets and steps that do not pass.
 === ============================= =================================================================
 No. Item                          Reason and state
 === ============================= =================================================================
-8   400 MHz not met before        ``make synth`` builds against a clock 300 ps shorter than the
+7   400 MHz not met before        ``make synth`` builds against a clock 300 ps shorter than the
     layout                        specification's and reports against the 2,500 ps clock of the
                                   SDC. The shipped build misses by 203.7 ps over 278 endpoints and
                                   the one-channel build by 170.4 ps over 235. Before the last
@@ -112,11 +105,11 @@ No. Item                          Reason and state
                                   read capture's tag register through an unbuffered line-index
                                   decode into the latency unit (-170.4 ps). These paths have had
                                   no fix attempt.
-9   Engine area                   The shipped build synthesizes to about 1.9 million cells and the
+8   Engine area                   The shipped build synthesizes to about 1.9 million cells and the
                                   one-channel build to about 1.12 million. The pooling
                                   accumulators and their drain buffer hold about 112,000 bits in
                                   flops, and each channel's scheduler takes about 220,000 cells.
-10  Layout not on the shipped     ``make pnr`` lays out the one-channel build in 18 blocks. 13 blocks
+9   Layout not on the shipped     ``make pnr`` lays out the one-channel build in 18 blocks. 13 blocks
     RTL, pooling unit not run     route with no DRC fault, meet setup and hold at WC and BC and are
                                   proved equal to their RTL, the channel among them after a hold
                                   repair with a larger buffer allowance. They were laid out before the
@@ -130,7 +123,7 @@ No. Item                          Reason and state
                                   machine. The top level has
                                   no logic of its own at one channel (one AND gate of the init
                                   flags), so it has no block.
-11  Coverage not in CI            ``make coverage`` has not run over the whole coverage list. The
+10  Coverage not in CI            ``make coverage`` has not run over the whole coverage list. The
                                   reset tests that failed only under Verilator now pass there (the
                                   testbench waits until every bus model sees the reset release),
                                   and the long performance runs are left out of the list by name.
@@ -139,7 +132,7 @@ No. Item                          Reason and state
                                   idle self-refresh entry with refreshes owed and of a gather that
                                   returns the old record of a racing update now have tests
                                   (top_sr_idle_owed_4ch, top_race_old_4ch) but are not measured.
-12  CI time                       Stage and test times are printed. The simulator of ``make test``
+11  CI time                       Stage and test times are printed. The simulator of ``make test``
                                   keeps no compiled image that a later call can run again, and a
                                   top-level compile takes 1.4 to 2.3 s, so each test still compiles
                                   its own build. The 45-minute figure with coverage included was
@@ -159,44 +152,44 @@ The items below are limits of the design or of its verification.
 === ============================= =================================================================
 No. Item                          Reason and state
 === ============================= =================================================================
-13  Power states need room in     Self-refresh and power-down are not entered when the postpone
+12  Power states need room in     Self-refresh and power-down are not entered when the postpone
     the ledger                    and pull-in limits add up to less than two, because no bank can
                                   reach the postpone limit minus two. In per-bank modes a
                                   self-refresh request also needs three, because a bank that is
                                   behind its staggered accrual counts one more at entry.
-14  Utilization with row updates  With 30% row-update writes and per-bank refresh the four channels
+13  Utilization with row updates  With 30% row-update writes and per-bank refresh the four channels
                                   reach 70.9% to 72.0% of peak, with 1.4 to 1.7 read-write
                                   turnarounds per watermark drain (``make test``,
                                   perf_ratio_updates). All-bank and round-robin refresh reach 64.8%
                                   to 65.6% and 68.6% to 69.7%. No target covers this traffic.
-15  Pooling capacity not          Two rows per cycle at D up to 128 and 0.5 at D = 512 are the
+14  Pooling capacity not          Two rows per cycle at D up to 128 and 0.5 at D = 512 are the
     observable at the port        pool's capacity. Four release lanes carry only 1.33 and 0.44
                                   rows per cycle of such rows, so pool_rate checks the port limit
                                   at those sizes.
-16  Fetcher rate on tiny bags     The token generator starts at most one bag per cycle, so bags of
+15  Fetcher rate on tiny bags     The token generator starts at most one bag per cycle, so bags of
                                   zero or one index run at one token per cycle.
-17  One piece per channel per     The address map enqueues one piece per channel per cycle, so the
+16  One piece per channel per     The address map enqueues one piece per channel per cycle, so the
     cycle                         one-channel build splits about 1.1 rows per cycle.
-18  Murphi pick model over its    Only bank 0 of the pick model is forced. With the drain hold and
+17  Murphi pick model over its    Only bank 0 of the pick model is forced. With the drain hold and
     limit                         the marking of aged reads added, the model finds no error in
                                   920,322 states but took 608 s on two threads of a loaded machine,
                                   past the five-minute limit, and has not been cut down further.
                                   Only two of its counterexample runs were repeated.
-19  Test stimulus gaps            The read queues' fill before reset is inferred from the device's
+18  Test stimulus gaps            The read queues' fill before reset is inferred from the device's
                                   owed reads. A histogram bin's saturation needs 2^32 pieces and is
                                   not reached, so the largest-owed counter's saturation stands in
                                   for it (top_owed_max_4ch). review_t1_srx_bank15 reaches review
                                   case T1 only when an SRE lands in a window of 83 tCK, so it
                                   aims up to ten requests by the entry times seen so far. In
                                   ``make test`` the second request landed there.
-20  slang pedantic warnings       Lint runs slang at its default warnings with every warning an
+19  slang pedantic warnings       Lint runs slang at its default warnings with every warning an
                                   error. Its extra warning groups report about 350 findings that
                                   have not been reviewed.
-21  Refresh proofs' environment   The refresh proofs hold for two banks, a tREFI of 64 and ready
+20  Refresh proofs' environment   The refresh proofs hold for two banks, a tREFI of 64 and ready
                                   bits low for at most 3 cycles. Other timing values and bank
                                   counts are covered by simulation only, and the device's own
                                   refresh-debt check is not modelled in the proofs.
-22  Progress bound limits         The wait bound of section 7.2 holds in per-bank mode only while
+21  Progress bound limits         The wait bound of section 7.2 holds in per-bank mode only while
                                   the manager does not fall back, because a fallback REFAB that
                                   finds the bank at the pull-in floor is not paid from its ledger.
                                   The scheduler checker applies the all-bank figure for the reset
@@ -209,13 +202,13 @@ No. Item                          Reason and state
                                   and 2 (5,617 with REFPB costs). In ``make test`` 25 such reads
                                   were seen over 24 fallbacks and the longest wait of any read was
                                   528 cycles.
-23  Exit-refresh assumption       The entry rule for self-refresh assumes that the ledger starts
+22  Exit-refresh assumption       The entry rule for self-refresh assumes that the ledger starts
                                   less than one tREFI after the last MRW of the init sequence,
                                   which the specification does not require. A longer init table
                                   wait would let the device run ahead of the ledger, in all-bank
                                   mode once it passes about tREFI minus tXSR. The longest wait the
                                   table allows is item 5.
-24  Simulator restarts under      Under memory pressure the simulator of ``make test`` can restart
+23  Simulator restarts under      Under memory pressure the simulator of ``make test`` can restart
     memory pressure               a run after an internal fault and print that the output before
                                   the restart is not to be trusted. The runs seen ended normally.
 === ============================= =================================================================
