@@ -104,11 +104,11 @@ T1   Per-bank mode, 16 banks: SRE at 2,915 tCK    high     In per-bank modes the
      stay refreshes nothing, the device debt
      reaches 9 at SRX + 215 tCK and no command
      may issue before tXSR at 288 tCK.
-T2   The drain hold restarts only when no read is medium   When the hold expires the reads past the age sched_drain_repeat;
+T2   The drain hold restarts only when no read is medium   When the hold expires the reads past the age sched_drain_repeat,
      past the age cap. A full read queue keeps             cap are marked, and the hold restarts once   review_t2_drain_repeat
      one aged read nearly always, so the hold is           the marked reads have issued.
      spent once and later drains are cut up by
-     aged reads again.                                                                                  fails (known issues)
+     aged reads again.
 T3   The stated progress bound excludes refresh,  medium   The bound carries a term for the REFAB and   scheduler checker in
      and a REFPB issues about every 98 cycles in           REFPB commands that can fall in its window.  every test
      per-bank mode, so it covers almost no read.

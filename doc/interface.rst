@@ -359,7 +359,8 @@ past the age cap at that moment are marked. Until every marked read has
 issued, reads past the age cap are offered in a drain as outside it, ahead
 of the drain's writes, and the count stays at zero. It then counts again
 from zero. The count also restarts whenever no queued read is past the age
-cap. Reads that age later are younger than every marked read, so a read waits
+cap. It is not cleared when a drain ends, so it adds up over every drain
+between two restarts. Reads that age later are younger than every marked read, so a read waits
 for the drain hold at most once after it passes the age cap. A watermark
 drain that meets a full queue of aged reads therefore issues its writes down
 to the low watermark without a turnaround as long as the count has not

@@ -19,15 +19,6 @@ formal`` report them apart from new failures.
 === ============================= =================================================================
 No. Test or proof                 Reason and state
 === ============================= =================================================================
-1   review_t2_drain_repeat        Design review case T2. With the read queue kept full of reads
-                                  past the age cap and the write queue refilled to the high
-                                  watermark in rounds, the first two drains issue no read, but
-                                  every later drain carries 200 to 230 reads before its 32 writes.
-                                  The marking of aged reads at the end of the drain hold is in the
-                                  RTL, and the scheduler's own test of it (sched_drain_repeat)
-                                  passes, so the top-level stimulus and the marking rule disagree
-                                  on when the hold is given again. The cause was not found. No
-                                  read waited past the bound of section 7.2 and every bag matched.
 2   top_hist_wrap_4ch             The queue invariant ``a_conflict`` no longer fires. It took the
                                   oldest request by age, and ages stop at 65,535 cycles, so it was
                                   corrected to use the queue's order. The newer offer check

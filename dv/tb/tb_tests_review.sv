@@ -52,30 +52,118 @@ task automatic review_device_peaks(string name);
 endtask
 
 // ==========================================================================
-// PHY log of column commands on channel 0
+// Channel 0 log of column commands and watermark drains
 // ==========================================================================
+// Every read piece accepted by channel 0 is kept with its accept cycle and
+// the PHY cycles of its first and last RD, and every RD and WR at the PHY
+// names its piece. The write queue is counted from the channel's write input
+// and the WRs at the PHY. A WR reaches the PHY a cycle after its grant, so
+// the count of a cycle is taken at the next falling edge, and the watermark
+// drain of section 7.2 is formed from it.
 typedef struct {
   longint unsigned       cycle;
   cmd_e                  cmd;
   logic [ROB_LINE_W-1:0] tag;
+  int                    piece;
 } review_column_t;
 
-bit             review_log_on;
-review_column_t review_columns[$];
+typedef struct {
+  longint unsigned accepted;
+  longint unsigned first_rd;
+  longint unsigned last_rd;
+  int unsigned     bursts;
+  int unsigned     issued;
+} review_piece_t;
 
+typedef struct {
+  longint unsigned start;
+  longint unsigned stop;
+} review_drain_t;
+
+bit              review_track_on;
+bit              review_log_on;
+longint unsigned review_wmark_high = 48;
+longint unsigned review_wmark_low = 16;
+review_column_t  review_columns         [$];
+review_piece_t   review_pieces          [$];
+int              review_tag_piece       [int unsigned];
+review_drain_t   review_drains          [$];
+longint unsigned review_wq;
+bit              review_push_r;
+bit              review_drain_r;
+bit              review_high_r;
+
+`ifndef EVN_GATES
 always @(negedge clk) begin
-  if (rst_n && review_log_on) begin
+  if (review_track_on && !rst_n) begin
+    review_columns.delete();
+    review_pieces.delete();
+    review_tag_piece.delete();
+    review_drains.delete();
+    review_wq      = 0;
+    review_push_r  = 1'b0;
+    review_drain_r = 1'b0;
+    review_high_r  = 1'b0;
+  end else if (review_track_on) begin
+    longint unsigned count_nxt;
+    bit              high_nxt;
+    // Write queue at the end of the last cycle, with that cycle's push and grant
+    for (int slot = 0; slot < 2; slot++) begin
+      if (device_cmd_valid[0][slot] && phy_cmd[0][slot].cmd == CMD_WR && review_wq != 0)
+        review_wq--;
+    end
+    review_wq += longint'(review_push_r);
+    count_nxt = review_wq;
+    high_nxt = count_nxt != 0 &&
+        (count_nxt >= review_wmark_high || (review_high_r && count_nxt > review_wmark_low));
+    review_high_r = high_nxt;
+    if (high_nxt && !review_drain_r) begin
+      review_drain_t d;
+      d.start = cycle;
+      d.stop  = 0;
+      review_drains.push_back(d);
+    end
+    if (review_drain_r && !high_nxt) review_drains[$].stop = cycle - 1;
+    review_drain_r = high_nxt;
+    review_push_r  = u_dut.g_channel[0].u_channel.i_wr_valid === 1'b1;
+
+    // Pieces accepted in this cycle
+    if (u_dut.g_channel[0].u_channel.i_rd_valid === 1'b1) begin
+      rd_piece_t     piece;
+      review_piece_t entry;
+      piece          = u_dut.g_channel[0].u_channel.i_rd;
+      entry.accepted = cycle;
+      entry.first_rd = 0;
+      entry.last_rd  = 0;
+      entry.bursts   = piece.count;
+      entry.issued   = 0;
+      for (int k = 0; k < int'(piece.count); k++) begin
+        review_tag_piece[int'(ROB_LINE_W'(piece.tag+k))] = review_pieces.size();
+      end
+      review_pieces.push_back(entry);
+    end
+
+    // Column commands of this cycle
     for (int slot = 0; slot < 2; slot++) begin
       if (device_cmd_valid[0][slot] && phy_cmd[0][slot].cmd inside {CMD_RD, CMD_WR}) begin
         review_column_t entry;
         entry.cycle = cycle;
         entry.cmd   = phy_cmd[0][slot].cmd;
         entry.tag   = phy_cmd[0][slot].tag;
-        review_columns.push_back(entry);
+        entry.piece = -1;
+        if (entry.cmd == CMD_RD && review_tag_piece.exists(int'(entry.tag))) begin
+          entry.piece = review_tag_piece[int'(entry.tag)];
+          if (review_pieces[entry.piece].issued == 0) review_pieces[entry.piece].first_rd = cycle;
+          review_pieces[entry.piece].issued++;
+          if (review_pieces[entry.piece].issued == review_pieces[entry.piece].bursts)
+            review_pieces[entry.piece].last_rd = cycle;
+        end
+        if (review_log_on) review_columns.push_back(entry);
       end
     end
   end
 end
+`endif
 
 // ==========================================================================
 // T1. Self-refresh entry just before bank 15's staggered accrual
@@ -383,53 +471,108 @@ endtask
 // T2. Watermark drains against a read queue past the age cap
 // ==========================================================================
 // Refresh is off, so the scheduling bound applies to every read, and the
-// device's lag check is off with it. Updates go to rows 1024 and up, which
-// no job reads, and each round tops the write queue up to the high
-// watermark and waits for the drain to the low one. RDs inside a drain are
-// allowed only as the rest of the piece in progress at its first WR, or in
-// a drain where the hold count can have reached the drain hold. The count
-// is taken from the PHY as the drain cycles since the last broken drain,
-// each widened by REVIEW_T2_DRAIN_EDGE for the cycles around its WRs, so it
-// never falls short of the scheduler's own count. One drain right after a
-// broken one may still serve the reads marked at the expiry, but not a
-// third in a row.
-localparam int unsigned REVIEW_T2_DRAIN_EDGE = 24;
+// device's lag check is off with it. Updates go to rows 1024 and up, whose
+// DRAM rows no job reads, so no read waits on a write and every drain is a
+// watermark drain. Each round pushes writes until the write queue reaches
+// the high watermark and then waits for the drain to end.
+//
+// Section 7.2 lets a drain start a read piece only once the drain hold has
+// expired, and then only pieces past the age cap until every marked piece
+// has issued. Pieces in progress go on in any case. The hold count runs only
+// in drain cycles and restarts after the last marked piece, so the drain
+// cycles since then bound it from above. The first piece after an expiry
+// starts at least three cycles after it and at most REVIEW_T2_EXPIRY_LEAD.
+// Pieces queued and past the age cap within that span may be marked, and
+// those past it at its start and queued through it are.
 localparam int unsigned REVIEW_T2_ROUNDS = 24;
 localparam int unsigned REVIEW_T2_JUDGED = 5;
 localparam int unsigned REVIEW_T2_ROUND_WAIT = 20_000;
+localparam int unsigned REVIEW_T2_TOP_UPS = 4;
 localparam int unsigned REVIEW_T2_PIECE_BURSTS = 9;
 localparam int unsigned REVIEW_T2_RETURN = 16;
 localparam int unsigned REVIEW_T2_HIGH = 48;
 localparam int unsigned REVIEW_T2_LOW = 16;
+localparam int unsigned REVIEW_T2_AGE_CAP = 256;
+localparam int unsigned REVIEW_T2_EXPIRY_LEAD = 64;
+localparam int unsigned REVIEW_T2_EXPIRY_LAG = 3;
+
+// Drain cycles from cycle from to cycle to, both included
+function automatic longint unsigned review_drain_cycles(longint unsigned from, longint unsigned to);
+  longint unsigned total;
+  total = 0;
+  foreach (review_drains[i]) begin
+    longint unsigned first;
+    longint unsigned last;
+    first = (review_drains[i].start > from) ? review_drains[i].start : from;
+    last  = (review_drains[i].stop == 0 || review_drains[i].stop > to) ? to : review_drains[i].stop;
+    if (last >= first) total += last - first + 1;
+  end
+  return total;
+endfunction
+
+// Drain whose cycles hold the grant of a command seen at the PHY in cycle
+// at, with the pick of the cycle before also made under the drain
+function automatic int review_drain_of(longint unsigned at);
+  foreach (review_drains[i]) begin
+    if (at >= review_drains[i].start + 2 &&
+        (review_drains[i].stop == 0 || at <= review_drains[i].stop + 1))
+      return i;
+  end
+  return -1;
+endfunction
+
+task automatic review_t2_push(table_info t, int unsigned bursts, ref int unsigned next_row);
+  longint unsigned addr [$];
+  logic    [255:0] data [$];
+  logic    [ 31:0] strb [$];
+  byte unsigned    bytes[];
+  while (addr.size() < bursts) begin
+    random_record(t.dim, bytes);
+    for (int k = 0; k < t.bursts && addr.size() < bursts; k++) begin
+      logic [255:0] beat;
+      for (int i = 0; i < 32; i++) beat[8*i+:8] = bytes[32*k+i];
+      addr.push_back(t.base + 32 * (longint'(next_row) * t.stride + k));
+      data.push_back(beat);
+      strb.push_back('1);
+    end
+    next_row = (next_row == t.rows - 1) ? 1024 : next_row + 1;
+  end
+  window_beats(addr, data, strb, t.bursts);
+  u_win.wait_idle();
+endtask
 
 task automatic test_review_t2_drain_repeat();
   string           name;
   table_info       t;
-  int unsigned     pool         [$];
-  job_spec         specs        [$];
-  longint unsigned posted;
-  longint unsigned writes_start;
-  longint unsigned drain_cycles;
-  longint unsigned since_cut;
+  int unsigned     pool         [ $];
+  job_spec         specs        [ $];
   longint unsigned hold;
   longint unsigned piece_tck;
   longint unsigned write_tck;
   longint unsigned service;
-  int              expired;
-  int              cut_run;
   longint unsigned bound;
   longint unsigned log_start;
+  longint unsigned restart_low;
+  longint unsigned marks_end;
+  longint unsigned first_drain;
   int unsigned     next_row;
+  longint unsigned first_expiry;
+  int              expiries;
   int              judged;
-  int              cut;
+  int              broken;
   int              aged;
   int              over;
   int              returned;
+  int              drain_pieces [];
+  int              drain_writes [];
   name = "review T2, repeated watermark drains against aged reads";
   timing_set.delete();
+  review_track_on = 1'b1;
   start_phase(ref_ctrl_value(1'b0, REF_ALL_BANK, 8, 8, 4));
   device_timing(T_REFI, LAG_OFF_TCK);
   reg_write(REG_SCHED_WMARK, (32'(REVIEW_T2_LOW) << 8) | 32'(REVIEW_T2_HIGH));
+  review_wmark_high = REVIEW_T2_HIGH;
+  review_wmark_low  = REVIEW_T2_LOW;
   add_table(0, 34'h0010_0000, 2048, 128);
   t = tables[0];
   enable_engine();
@@ -453,145 +596,133 @@ task automatic test_review_t2_drain_repeat();
   write_tck += timing_now[T_RP];
   write_tck = (write_tck > timing_now[T_RC]) ? write_tck : timing_now[T_RC];
   service = ((RQ_DEPTH + 1) * piece_tck + WQ_DEPTH * write_tck + 1) / 2 + 8;
-  bound = 256 + service + hold;
+  bound = REVIEW_T2_AGE_CAP + service + hold;
   $display("%s: piece miss %0d tCK, write miss %0d tCK, service %0d, wait bound %0d cycles", name,
            piece_tck, write_tck, service, bound);
-  drain_cycles = 0;
-  since_cut    = 0;
-  expired      = 0;
-  cut_run      = 0;
-  judged       = 0;
-  cut          = 0;
-  next_row     = 1024;
-  posted       = 0;
-  writes_start = ddr_writes[0];
-  log_start    = latency_log.size();
+  next_row  = 1024;
+  log_start = latency_log.size();
   review_columns.delete();
   review_log_on = 1'b1;
+  first_drain   = review_drains.size();
 
+  // Rounds
   for (int round = 0; round < REVIEW_T2_ROUNDS; round++) begin
-    longint unsigned                  addr         [ $];
-    logic            [         255:0] data         [ $];
-    logic            [          31:0] strb         [ $];
-    byte unsigned                     bytes        [];
-    longint unsigned                  queued;
-    longint unsigned                  target;
-    int                               mark;
-    int                               first;
-    int                               last;
-    int                               writes;
-    int                               foreign;
-    int                               continued;
-    logic            [ROB_LINE_W-1:0] chain;
-    bit                               after_expiry;
-
-    // Top the queue up to the high watermark
+    int              drains;
+    longint unsigned start;
     if (jobs_checked == jobs.size()) begin
       fail($sformatf("%s: the jobs ended before round %0d", name, round));
       break;
     end
-    mark   = review_columns.size();
-    queued = posted - (ddr_writes[0] - writes_start);
-    while (queued + addr.size() < REVIEW_T2_HIGH) begin
-      random_record(t.dim, bytes);
-      for (int k = 0; k < t.bursts && queued + addr.size() < REVIEW_T2_HIGH; k++) begin
-        logic [255:0] beat;
-        for (int i = 0; i < 32; i++) beat[8*i+:8] = bytes[32*k+i];
-        addr.push_back(t.base + 32 * (longint'(next_row) * t.stride + k));
-        data.push_back(beat);
-        strb.push_back('1);
-      end
-      next_row = (next_row == t.rows - 1) ? 1024 : next_row + 1;
+    drains = review_drains.size();
+    for (int n = 0; n < int'(REVIEW_T2_TOP_UPS) && review_drains.size() == drains; n++) begin
+      review_t2_push(t, (review_wq < REVIEW_T2_HIGH) ? REVIEW_T2_HIGH - review_wq : 1, next_row);
+      wait_cycles(2);
     end
-    posted += addr.size();
-    window_beats(addr, data, strb, t.bursts);
-    u_win.wait_idle();
-
-    // Wait for the drain down to the low watermark
-    target = posted - REVIEW_T2_LOW;
-    while (ddr_writes[0] - writes_start < target && cycle - review_columns[mark].cycle <
-           REVIEW_T2_ROUND_WAIT)
-    @(posedge clk);
-    if (ddr_writes[0] - writes_start < target) begin
-      fail($sformatf(
-           "%s: round %0d, the write queue was not drained to %0d in %0d cycles",
-           name,
-           round,
-           REVIEW_T2_LOW,
-           REVIEW_T2_ROUND_WAIT
+    if (review_drains.size() == drains) begin
+      fail($sformatf("%s: round %0d, the write queue never reached the high watermark", name, round
            ));
       break;
     end
-    wait_cycles(2);
-
-    // The drain at the PHY: from its first WR to the WR that reaches the low watermark
-    first  = -1;
-    last   = -1;
-    writes = 0;
-    for (int i = mark; i < review_columns.size() && last < 0; i++) begin
-      if (review_columns[i].cmd == CMD_WR) begin
-        if (first < 0) first = i;
-        writes++;
-        if (writes == int'(REVIEW_T2_HIGH - REVIEW_T2_LOW)) last = i;
-      end
-    end
-    if (first < 0 || last < 0) begin
+    start = cycle;
+    while (review_drain_r && cycle - start < REVIEW_T2_ROUND_WAIT) @(posedge clk);
+    if (review_drain_r) begin
       fail($sformatf(
-           "%s: round %0d, drain of %0d WRs not found at the PHY",
-           name,
-           round,
-           REVIEW_T2_HIGH - REVIEW_T2_LOW
+           "%s: round %0d, the drain did not end in %0d cycles", name, round, REVIEW_T2_ROUND_WAIT
            ));
+      break;
+    end
+  end
+  wait_cycles(4);
+  review_log_on = 1'b0;
+
+  // Every read issued in a drain, against the drain hold
+  drain_pieces  = new[review_drains.size()];
+  drain_writes  = new[review_drains.size()];
+  foreach (drain_pieces[d]) begin
+    drain_pieces[d] = 0;
+    drain_writes[d] = 0;
+  end
+  restart_low = 0;
+  marks_end   = 0;
+  first_expiry = 0;
+  expiries    = 0;
+  foreach (review_columns[i]) begin
+    review_column_t  c;
+    review_piece_t   p;
+    int              d;
+    longint unsigned counted;
+    longint unsigned early;
+    longint unsigned late;
+    c = review_columns[i];
+    d = review_drain_of(c.cycle);
+    if (d < 0) continue;
+    if (c.cmd == CMD_WR) begin
+      drain_writes[d]++;
       continue;
     end
-    foreign   = 0;
-    continued = 0;
-    chain     = '0;
-    for (int i = first - 1; i >= mark; i--) begin
-      if (review_columns[i].cmd == CMD_RD) begin
-        chain = review_columns[i].tag;
-        break;
-      end
-    end
-    for (int i = first; i <= last; i++) begin
-      if (review_columns[i].cmd != CMD_RD) continue;
-      if (foreign == 0 && continued < int'(REVIEW_T2_PIECE_BURSTS) - 1 &&
-            review_columns[i].tag == ROB_LINE_W'(chain + 1)) begin
-        chain = review_columns[i].tag;
-        continued++;
-      end else begin
-        foreign++;
-      end
-    end
-    after_expiry = drain_cycles >= hold || expired != 0;
-    drain_cycles += review_columns[last].cycle - review_columns[first].cycle + 1;
-    since_cut += review_columns[last].cycle - review_columns[first].cycle + 1 +
-        REVIEW_T2_DRAIN_EDGE;
-    $display(
-        "%s: round %0d, drain of %0d WRs over %0d cycles from cycle %0d, %0d other RDs inside, %0d drain cycles so far",
-        name, round, writes, review_columns[last].cycle - review_columns[first].cycle + 1,
-        review_columns[first].cycle, foreign, drain_cycles);
-    if (after_expiry) judged++;
-    if (foreign != 0 && since_cut < hold && cut_run != 1) begin
-      cut++;
+    if (c.piece < 0) begin
       fail($sformatf(
-           "%s: round %0d, drain broken by %0d RDs before its %0d WRs, at most %0d drain cycles since the last broken drain",
+           "%s: RD with tag %0d in cycle %0d names no accepted piece", name, c.tag, c.cycle));
+      continue;
+    end
+    // A piece in progress is never held, so only the first RD of a piece counts
+    p = review_pieces[c.piece];
+    if (p.first_rd != c.cycle) continue;
+    drain_pieces[d]++;
+    if (c.cycle - p.accepted <= REVIEW_T2_AGE_CAP) begin
+      fail($sformatf(
+           "%s: drain from cycle %0d started a piece in cycle %0d only %0d cycles after its acceptance",
            name,
-           round,
-           foreign,
-           REVIEW_T2_HIGH - REVIEW_T2_LOW,
-           since_cut
+           review_drains[d].start,
+           c.cycle,
+           c.cycle - p.accepted
            ));
     end
-    if (foreign != 0) begin
-      expired++;
-      since_cut = 0;
+    if (c.cycle <= marks_end + REVIEW_T2_EXPIRY_LAG) continue;
+
+    // A new expiry, so the count must have reached the drain hold
+    counted = review_drain_cycles(restart_low, c.cycle - REVIEW_T2_EXPIRY_LAG);
+    if (counted < hold) begin
+      fail($sformatf(
+           "%s: drain from cycle %0d started a piece in cycle %0d after %0d drain cycles since the hold count restarted, below the drain hold of %0d",
+           name,
+           review_drains[d].start,
+           c.cycle,
+           counted,
+           hold
+           ));
     end
-    cut_run = (foreign != 0) ? cut_run + 1 : 0;
+    expiries++;
+    if (first_expiry == 0) first_expiry = c.cycle;
+
+    // Pieces that may be marked, and the restart after those that must be
+    early       = c.cycle - REVIEW_T2_EXPIRY_LEAD;
+    late        = c.cycle - REVIEW_T2_EXPIRY_LAG;
+    marks_end   = c.cycle;
+    restart_low = early;
+    foreach (review_pieces[k]) begin
+      review_piece_t q;
+      q = review_pieces[k];
+      if (q.accepted + REVIEW_T2_AGE_CAP > late || (q.last_rd != 0 && q.last_rd < early)) continue;
+      marks_end = (q.last_rd == 0) ? '1 : (q.last_rd > marks_end) ? q.last_rd : marks_end;
+      if (q.accepted + REVIEW_T2_AGE_CAP + 2 <= early && q.last_rd > late + 2 &&
+          q.last_rd - 2 > restart_low)
+        restart_low = q.last_rd - 2;
+    end
   end
-  review_log_on = 1'b0;
-  $display("%s: %0d drains judged after the first expiry, %0d broken early, %0d broken in all",
-           name, judged, cut, expired);
+
+  judged = 0;
+  broken = 0;
+  for (int d = int'(first_drain); d < review_drains.size(); d++) begin
+    $display("%s: drain from cycle %0d to %0d, %0d WRs, %0d pieces started", name,
+             review_drains[d].start, review_drains[d].stop, drain_writes[d], drain_pieces[d]);
+    if (first_expiry != 0 && review_drains[d].start > first_expiry) judged++;
+    if (drain_pieces[d] != 0) broken++;
+  end
+  $display("%s: %0d drains, %0d after the first expiry, %0d starting pieces, %0d expiries", name,
+           review_drains.size() - first_drain, judged, broken, expiries);
+  if (expiries == 0)
+    fail($sformatf("%s: the drain hold never expired, so the case was not reached", name));
   if (judged < int'(REVIEW_T2_JUDGED))
     fail($sformatf(
          "%s: only %0d drains after the hold's expiry, %0d needed", name, judged, REVIEW_T2_JUDGED
@@ -605,7 +736,7 @@ task automatic test_review_t2_drain_repeat();
   for (int i = int'(log_start); i < latency_log.size(); i++) begin
     if (latency_log[i].channel != 0) continue;
     returned++;
-    if (latency_log[i].elapsed > 256 + REVIEW_T2_RETURN) aged++;
+    if (latency_log[i].elapsed > REVIEW_T2_AGE_CAP + REVIEW_T2_RETURN) aged++;
     if (latency_log[i].elapsed > bound + REVIEW_T2_RETURN) begin
       over++;
       if (over <= 4) begin
@@ -620,6 +751,7 @@ task automatic test_review_t2_drain_repeat();
       end
     end
   end
+  review_track_on = 1'b0;
   $display("%s: %0d pieces returned, %0d past the age cap, %0d past the bound of %0d", name,
            returned, aged, over, bound);
   if (over > 4) fail($sformatf("%s: %0d pieces past the bound in all", name, over));
