@@ -423,6 +423,13 @@ Per-bank            4,074   512      21      1,628   6,470
 Round-robin         4,074   512      5       388     5,230
 =================== ======= ======== ======= ======= ====================
 
+The age of a request stops at 65,535 engine cycles. While B is below that,
+only a power state can hold a request so long (a self-refresh request that
+stays set, for example). When requests at that age meet, the oldest read of
+the read queue and the oldest write of the write queue go ahead of the
+others, the write ahead of the read, and within one bank a write goes ahead
+of a read. Their order is otherwise free.
+
 7.3 Timing parameters
 ---------------------
 

@@ -19,13 +19,6 @@ formal`` report them apart from new failures.
 === ============================= =================================================================
 No. Test or proof                 Reason and state
 === ============================= =================================================================
-2   top_hist_wrap_4ch             The queue invariant ``a_conflict`` no longer fires. It took the
-                                  oldest request by age, and ages stop at 65,535 cycles, so it was
-                                  corrected to use the queue's order. The newer offer check
-                                  ``a_offer`` now fires on every channel after the self-refresh
-                                  request with pieces in flight. The test's result checks pass.
-                                  Whether the offer check lacks an exemption for a power state or
-                                  the design holds the oldest request too long was not found.
 3   top_srx_limit_4ch             The phase in per-bank mode with a postpone limit of 2 and a pull-in
                                   limit of 0 expects a self-refresh entry. The entry rule of
                                   section 7.4 now needs the two limits to add up to three in

@@ -135,20 +135,24 @@ module evn_sched
   logic [           3:0]                 rd_col_started;
   logic [           3:0][     AGE_W-1:0] rd_col_age;
   logic [           3:0]                 rd_col_over;
+  logic [           3:0]                 rd_col_lead;
   logic [           3:0]                 rd_row_valid;
   logic [           3:0][BANK_IDX_W-1:0] rd_row_bank;
   logic [           3:0][     ROW_W-1:0] rd_row_row;
   logic [           3:0][     AGE_W-1:0] rd_row_age;
+  logic [           3:0]                 rd_row_lead;
   logic [           3:0]                 wr_col_valid;
   logic [           3:0][  WQ_IDX_W-1:0] wr_col_idx;
   logic [           3:0][BANK_IDX_W-1:0] wr_col_bank;
   logic [           3:0][     COL_W-1:0] wr_col_col;
   logic [           3:0][     AGE_W-1:0] wr_col_age;
   logic [           3:0]                 wr_col_over;
+  logic [           3:0]                 wr_col_lead;
   logic [           3:0]                 wr_row_valid;
   logic [           3:0][BANK_IDX_W-1:0] wr_row_bank;
   logic [           3:0][     ROW_W-1:0] wr_row_row;
   logic [           3:0][     AGE_W-1:0] wr_row_age;
+  logic [           3:0]                 wr_row_lead;
 
   // Second-stage issue
   logic                                  rd_issue;
@@ -406,10 +410,12 @@ module evn_sched
       .o_col_started  (rd_col_started),
       .o_col_age      (rd_col_age),
       .o_col_over     (rd_col_over),
+      .o_col_lead     (rd_col_lead),
       .o_row_valid    (rd_row_valid),
       .o_row_bank     (rd_row_bank),
       .o_row_row      (rd_row_row),
       .o_row_age      (rd_row_age),
+      .o_row_lead     (rd_row_lead),
       .i_issue        (rd_issue),
       .i_issue_idx    (rd_issue_idx),
       .i_issue_last   (rd_issue_last),
@@ -477,10 +483,12 @@ module evn_sched
       .o_col_col      (wr_col_col),
       .o_col_age      (wr_col_age),
       .o_col_over     (wr_col_over),
+      .o_col_lead     (wr_col_lead),
       .o_row_valid    (wr_row_valid),
       .o_row_bank     (wr_row_bank),
       .o_row_row      (wr_row_row),
       .o_row_age      (wr_row_age),
+      .o_row_lead     (wr_row_lead),
       .i_data_read    (wr_read),
       .i_data_idx     (wr_read_idx),
       .i_issue        (wr_issue),
@@ -520,17 +528,20 @@ module evn_sched
       .i_rd_started   (rd_col_started),
       .i_rd_age       (rd_col_age),
       .i_rd_over      (rd_col_over),
+      .i_rd_lead      (rd_col_lead),
       .i_wr_valid     (wr_col_valid),
       .i_wr_idx       (wr_col_idx),
       .i_wr_bank      (wr_col_bank),
       .i_wr_col       (wr_col_col),
       .i_wr_age       (wr_col_age),
       .i_wr_over      (wr_col_over),
+      .i_wr_lead      (wr_col_lead),
       .i_drain        (drain_r),
       .i_row_valid    ({rd_row_valid, wr_row_valid}),
       .i_row_bank     ({rd_row_bank, wr_row_bank}),
       .i_row_row      ({rd_row_row, wr_row_row}),
       .i_row_age      ({rd_row_age, wr_row_age}),
+      .i_row_lead     ({rd_row_lead, wr_row_lead}),
       .i_open         (open),
       .i_touched      (touched),
       .i_keep_open    (keep_open_r),

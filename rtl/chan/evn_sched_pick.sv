@@ -28,6 +28,7 @@ module evn_sched_pick
     input logic [3:0]                 i_rd_started,
     input logic [3:0][     AGE_W-1:0] i_rd_age,
     input logic [3:0]                 i_rd_over,
+    input logic [3:0]                 i_rd_lead,
 
     // Write column candidates
     input logic [3:0]                 i_wr_valid,
@@ -36,6 +37,7 @@ module evn_sched_pick
     input logic [3:0][     COL_W-1:0] i_wr_col,
     input logic [3:0][     AGE_W-1:0] i_wr_age,
     input logic [3:0]                 i_wr_over,
+    input logic [3:0]                 i_wr_lead,
     input logic                       i_drain,
 
     // Row candidates, writes in 0 to 3 and reads in 4 to 7
@@ -43,6 +45,7 @@ module evn_sched_pick
     input logic [7:0][BANK_IDX_W-1:0] i_row_bank,
     input logic [7:0][     ROW_W-1:0] i_row_row,
     input logic [7:0][     AGE_W-1:0] i_row_age,
+    input logic [7:0]                 i_row_lead,
 
     // Bank state and arbiter
     input logic [NUM_BANKS-1:0] i_open,
@@ -182,15 +185,22 @@ module evn_sched_pick
   // ==========================================================================
   // Oldest ready candidate
   // ==========================================================================
-  // Equal ages only occur between a read and a write pushed in one cycle, and
-  // the write counts as older, so the lower index wins a tie.
-  function automatic logic [7:0] oldest(input logic [7:0] ok, input logic [7:0][AGE_W-1:0] age);
+  // Ages tie for a read and a write pushed in one cycle, where the write
+  // counts as older, and once ages have stopped at 65,535 cycles, as after a
+  // long self-refresh stay. For the second case the first stage marks the
+  // oldest entry of each queue and a piece boosted on a held bank, and a
+  // mark wins the tie. The marks are registered and sit beside the age
+  // compare, off the path through ok.
+  function automatic logic [7:0] oldest(input logic [7:0] ok, input logic [7:0][AGE_W-1:0] age,
+                                        input logic [7:0] lead);
     logic [7:0] win;
     for (int k = 0; k < 8; k++) begin
       win[k] = ok[k];
       for (int j = 0; j < 8; j++) begin
         if (j != k) begin
-          if (ok[j] && !((age[k] > age[j]) || ((age[k] == age[j]) && (k < j)))) begin
+          if (ok[j] && !((age[k] > age[j]) || ((age[k] == age[j])
+                                               && ((lead[k] && !lead[j])
+                                                   || ((lead[k] == lead[j]) && (k < j)))))) begin
             win[k] = 1'b0;
           end
         end
@@ -201,9 +211,11 @@ module evn_sched_pick
 
   logic [7:0] col_win;
   logic [7:0] row_win;
+  logic [7:0] col_lead;
 
-  assign col_win = oldest(col_ok, col_age);
-  assign row_win = oldest(row_ok, i_row_age);
+  assign col_lead = {i_rd_lead, i_wr_lead};
+  assign col_win  = oldest(col_ok, col_age, col_lead);
+  assign row_win  = oldest(row_ok, i_row_age, i_row_lead);
 
   // ==========================================================================
   // Column offer

@@ -66,12 +66,14 @@ module evn_sched_rdq
     output logic [3:0]                 o_col_started,
     output logic [3:0][     AGE_W-1:0] o_col_age,
     output logic [3:0]                 o_col_over,
+    output logic [3:0]                 o_col_lead,
 
     // Row candidates per bank group
     output logic [3:0]                 o_row_valid,
     output logic [3:0][BANK_IDX_W-1:0] o_row_bank,
     output logic [3:0][     ROW_W-1:0] o_row_row,
     output logic [3:0][     AGE_W-1:0] o_row_age,
+    output logic [3:0]                 o_row_lead,
 
     // Burst issued by the second stage
     input logic                  i_issue,
@@ -393,10 +395,12 @@ module evn_sched_rdq
   logic [3:0]                 col_started_nxt;
   logic [3:0][     AGE_W-1:0] col_age_nxt;
   logic [3:0]                 col_over_nxt;
+  logic [3:0]                 col_lead_nxt;
   logic [3:0]                 row_valid_nxt;
   logic [3:0][BANK_IDX_W-1:0] row_bank_nxt;
   logic [3:0][     ROW_W-1:0] row_row_nxt;
   logic [3:0][     AGE_W-1:0] row_age_nxt;
+  logic [3:0]                 row_lead_nxt;
 
   always_comb begin
     col_valid_nxt   = '0;
@@ -408,10 +412,12 @@ module evn_sched_rdq
     col_started_nxt = '0;
     col_age_nxt     = '0;
     col_over_nxt    = '0;
+    col_lead_nxt    = '0;
     row_valid_nxt   = '0;
     row_bank_nxt    = '0;
     row_row_nxt     = '0;
     row_age_nxt     = '0;
+    row_lead_nxt    = '0;
     for (int g = 0; g < 4; g++) begin
       for (int e = 0; e < DEPTH; e++) begin
         if (col_win[e] && (BG_W'(bank_r[e] >> BA_USED_W) == BG_W'(g))) begin
@@ -424,12 +430,14 @@ module evn_sched_rdq
           col_started_nxt[g] |= started_r[e];
           col_age_nxt[g] |= boost[e] ? '1 : age_r[e];
           col_over_nxt[g] |= over_r[e];
+          col_lead_nxt[g] |= boost[e] || (oldest[e] && (age_r[e] == '1));
         end
         if (row_win[e] && (BG_W'(bank_r[e] >> BA_USED_W) == BG_W'(g))) begin
           row_valid_nxt[g] = 1'b1;
           row_bank_nxt[g] |= bank_r[e];
           row_row_nxt[g] |= row_r[e];
           row_age_nxt[g] |= age_r[e];
+          row_lead_nxt[g] |= oldest[e] && (age_r[e] == '1);
         end
       end
     end
@@ -446,10 +454,12 @@ module evn_sched_rdq
       o_col_started <= '0;
       o_col_age     <= '0;
       o_col_over    <= '0;
+      o_col_lead    <= '0;
       o_row_valid   <= '0;
       o_row_bank    <= '0;
       o_row_row     <= '0;
       o_row_age     <= '0;
+      o_row_lead    <= '0;
     end else begin
       o_col_valid   <= col_valid_nxt;
       o_col_idx     <= col_idx_nxt;
@@ -460,10 +470,12 @@ module evn_sched_rdq
       o_col_started <= col_started_nxt;
       o_col_age     <= col_age_nxt;
       o_col_over    <= col_over_nxt;
+      o_col_lead    <= col_lead_nxt;
       o_row_valid   <= row_valid_nxt;
       o_row_bank    <= row_bank_nxt;
       o_row_row     <= row_row_nxt;
       o_row_age     <= row_age_nxt;
+      o_row_lead    <= row_lead_nxt;
     end
   end
 

@@ -59,12 +59,14 @@ module evn_sched_wrq
     output logic [3:0][     COL_W-1:0] o_col_col,
     output logic [3:0][     AGE_W-1:0] o_col_age,
     output logic [3:0]                 o_col_over,
+    output logic [3:0]                 o_col_lead,
 
     // Row candidates per bank group
     output logic [3:0]                 o_row_valid,
     output logic [3:0][BANK_IDX_W-1:0] o_row_bank,
     output logic [3:0][     ROW_W-1:0] o_row_row,
     output logic [3:0][     AGE_W-1:0] o_row_age,
+    output logic [3:0]                 o_row_lead,
 
     // Burst issued by the second stage
     input  logic                  i_data_read,
@@ -327,6 +329,23 @@ module evn_sched_wrq
       .o_win  (row_win)
   );
 
+  // Oldest write of the channel
+  logic [DEPTH-1:0][DEPTH-1:0] any_pair;
+  logic [DEPTH-1:0]            oldest;
+
+  assign any_pair = '1;
+
+  evn_sched_oldest #(
+      .DEPTH(DEPTH)
+  ) u_oldest (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_cand (valid_r),
+      .i_elder(elder),
+      .i_same (any_pair),
+      .o_win  (oldest)
+  );
+
   // ==========================================================================
   // Candidate registers
   // ==========================================================================
@@ -336,10 +355,12 @@ module evn_sched_wrq
   logic [3:0][     COL_W-1:0] col_col_nxt;
   logic [3:0][     AGE_W-1:0] col_age_nxt;
   logic [3:0]                 col_over_nxt;
+  logic [3:0]                 col_lead_nxt;
   logic [3:0]                 row_valid_nxt;
   logic [3:0][BANK_IDX_W-1:0] row_bank_nxt;
   logic [3:0][     ROW_W-1:0] row_row_nxt;
   logic [3:0][     AGE_W-1:0] row_age_nxt;
+  logic [3:0]                 row_lead_nxt;
 
   always_comb begin
     col_valid_nxt = '0;
@@ -348,10 +369,12 @@ module evn_sched_wrq
     col_col_nxt   = '0;
     col_age_nxt   = '0;
     col_over_nxt  = '0;
+    col_lead_nxt  = '0;
     row_valid_nxt = '0;
     row_bank_nxt  = '0;
     row_row_nxt   = '0;
     row_age_nxt   = '0;
+    row_lead_nxt  = '0;
     for (int g = 0; g < 4; g++) begin
       for (int e = 0; e < DEPTH; e++) begin
         if (col_win[e] && (BG_W'(bank_r[e] >> BA_USED_W) == BG_W'(g))) begin
@@ -361,12 +384,14 @@ module evn_sched_wrq
           col_col_nxt[g] |= col_r[e];
           col_age_nxt[g] |= age_r[e];
           col_over_nxt[g] |= over_r[e];
+          col_lead_nxt[g] |= oldest[e] && (age_r[e] == '1);
         end
         if (row_win[e] && (BG_W'(bank_r[e] >> BA_USED_W) == BG_W'(g))) begin
           row_valid_nxt[g] = 1'b1;
           row_bank_nxt[g] |= bank_r[e];
           row_row_nxt[g] |= row_r[e];
           row_age_nxt[g] |= age_r[e];
+          row_lead_nxt[g] |= oldest[e] && (age_r[e] == '1);
         end
       end
     end
@@ -380,10 +405,12 @@ module evn_sched_wrq
       o_col_col   <= '0;
       o_col_age   <= '0;
       o_col_over  <= '0;
+      o_col_lead  <= '0;
       o_row_valid <= '0;
       o_row_bank  <= '0;
       o_row_row   <= '0;
       o_row_age   <= '0;
+      o_row_lead  <= '0;
     end else begin
       o_col_valid <= col_valid_nxt;
       o_col_idx   <= col_idx_nxt;
@@ -391,10 +418,12 @@ module evn_sched_wrq
       o_col_col   <= col_col_nxt;
       o_col_age   <= col_age_nxt;
       o_col_over  <= col_over_nxt;
+      o_col_lead  <= col_lead_nxt;
       o_row_valid <= row_valid_nxt;
       o_row_bank  <= row_bank_nxt;
       o_row_row   <= row_row_nxt;
       o_row_age   <= row_age_nxt;
+      o_row_lead  <= row_lead_nxt;
     end
   end
 
@@ -423,23 +452,6 @@ module evn_sched_wrq
       end
     end
   end
-
-  // Oldest write of the channel
-  logic [DEPTH-1:0][DEPTH-1:0] any_pair;
-  logic [DEPTH-1:0]            oldest;
-
-  assign any_pair = '1;
-
-  evn_sched_oldest #(
-      .DEPTH(DEPTH)
-  ) u_oldest (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_cand (valid_r),
-      .i_elder(elder),
-      .i_same (any_pair),
-      .o_win  (oldest)
-  );
 
   always_comb begin
     o_oldest_age = '0;
