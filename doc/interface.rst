@@ -411,6 +411,12 @@ per-bank mode a fallback REFAB that finds the bank at the pull-in floor is
 not paid from its ledger, so the bound holds there only while the manager
 does not fall back.
 
+A power state adds a term for a request queued through it. The cycles from
+SRE to SRX and from PDE to PDX are not counted in its wait, each SRX adds
+tEXIT = (tRPab + tXSR + tRFCab) / 2 engine cycles for the PREAB ahead of SRE,
+the wait after SRX and the exit refresh, and each PDX adds tXP / 2. With the
+reset timing table tEXIT is 293 cycles and a PDX adds 3.
+
 The table below gives the terms for the reset timing table (tPIECE = 68 tCK,
 tWRITE = 58 tCK), the reset SCHED_AGE of 256 and the reset postpone and
 pull-in limits of 8, in engine cycles for the default build.

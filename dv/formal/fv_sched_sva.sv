@@ -17,6 +17,8 @@ module fv_sched_sva
     parameter int       RUN_BOUND   = 1024,
     parameter int       CAP_MAX     = 65535,
     parameter int       OFFER_BOUND = 4,
+    parameter int       SR_EXIT     = 293,
+    parameter int       PD_EXIT     = 3,
     parameter int       BURSTS_MAX  = MAX_REC_BURSTS,
     parameter bit [5:0] CHECKS      = 6'b111111
 ) (
@@ -88,6 +90,55 @@ module fv_sched_sva
   localparam int GROUP_SHIFT = (BANK_IDX_W > BG_W) ? BANK_IDX_W - BG_W : BANK_IDX_W;
 
   // ==========================================================================
+  // Power states
+  // ==========================================================================
+  // The wait bound leaves out the cycles from SRE to SRX and from PDE to PDX,
+  // and each SRX or PDX adds its exit time. SR_EXIT and PD_EXIT are the
+  // scheduling rules' figures for the reset timing table.
+  logic              stay_r;
+  logic              stay_start;
+  logic              stay_end;
+  logic [WAIT_W-1:0] stay_extra;
+
+  always_comb begin
+    stay_start = 1'b0;
+    stay_end   = 1'b0;
+    stay_extra = '0;
+    for (int s = 0; s < 2; s++) begin
+      if (i_issue_valid[s]) begin
+        if (i_issue[s].cmd inside {CMD_SRE, CMD_PDE}) begin
+          stay_start = 1'b1;
+        end
+        if (i_issue[s].cmd == CMD_SRX) begin
+          stay_end   = 1'b1;
+          stay_extra = WAIT_W'(SR_EXIT);
+        end
+        if (i_issue[s].cmd == CMD_PDX) begin
+          stay_end   = 1'b1;
+          stay_extra = WAIT_W'(PD_EXIT);
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      stay_r <= 1'b0;
+    end else if (stay_start) begin
+      stay_r <= 1'b1;
+    end else if (stay_end) begin
+      stay_r <= 1'b0;
+    end
+  end
+
+  function automatic logic [WAIT_W-1:0] add_sat(input logic [WAIT_W-1:0] a,
+                                                input logic [WAIT_W-1:0] b);
+    logic [WAIT_W:0] sum;
+    sum = {1'b0, a} + {1'b0, b};
+    return sum[WAIT_W] ? '1 : sum[WAIT_W-1:0];
+  endfunction
+
+  // ==========================================================================
   // Tracked read piece
   // ==========================================================================
   // The piece whose start tag is i_track_tag is followed from its push to
@@ -95,6 +146,8 @@ module fv_sched_sva
   logic                  rd_held_r;
   logic [ROB_LINE_W-1:0] rd_last_tag_r;
   logic [    WAIT_W-1:0] rd_wait_r;
+  logic [    WAIT_W-1:0] rd_awake_r;
+  logic [    WAIT_W-1:0] rd_allow_r;
   logic                  rd_push;
   logic                  rd_done;
   logic                  rd_late;
@@ -119,7 +172,17 @@ module fv_sched_sva
     end
   end
 
-  assign rd_late = rd_held_r && 32'(rd_wait_r) >= 32'(i_cfg.age_cap) + CAP_BOUND;
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || rd_push) begin
+      rd_awake_r <= '0;
+      rd_allow_r <= '0;
+    end else if (rd_held_r) begin
+      rd_awake_r <= add_sat(rd_awake_r, WAIT_W'(!stay_r));
+      rd_allow_r <= add_sat(rd_allow_r, stay_extra);
+    end
+  end
+
+  assign rd_late = rd_held_r && 32'(rd_awake_r) >= 32'(i_cfg.age_cap) + CAP_BOUND + 32'(rd_allow_r);
 
   // ==========================================================================
   // Tracked write burst
@@ -129,6 +192,8 @@ module fv_sched_sva
   // The data that follows the grant is checked apart.
   logic                        wr_held_r;
   logic [          WAIT_W-1:0] wr_wait_r;
+  logic [          WAIT_W-1:0] wr_awake_r;
+  logic [          WAIT_W-1:0] wr_allow_r;
   logic                        wr_push;
   logic                        wr_done;
   logic                        wr_late;
@@ -154,7 +219,17 @@ module fv_sched_sva
     end
   end
 
-  assign wr_late = wr_held_r && 32'(wr_wait_r) >= 32'(i_cfg.age_cap) + CAP_BOUND;
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || wr_push) begin
+      wr_awake_r <= '0;
+      wr_allow_r <= '0;
+    end else if (wr_held_r) begin
+      wr_awake_r <= add_sat(wr_awake_r, WAIT_W'(!stay_r));
+      wr_allow_r <= add_sat(wr_allow_r, stay_extra);
+    end
+  end
+
+  assign wr_late = wr_held_r && 32'(wr_awake_r) >= 32'(i_cfg.age_cap) + CAP_BOUND + 32'(wr_allow_r);
 
   // ==========================================================================
   // Hold rule for the tracked read
