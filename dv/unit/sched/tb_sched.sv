@@ -17,6 +17,7 @@ module tb_sched #(
   localparam int NEVER = -1_000_000;
   localparam int WATCHDOG = 400_000;
   localparam int AGE_SLACK = 4;
+  localparam int AGE_TOP = 65_535;
   localparam int STABLE_CYCLES = 4;
   localparam int ALL_REF_BOUND = 400;
   localparam int DRAIN_HOLD = 8 * WQ_DEPTH;
@@ -247,6 +248,9 @@ module tb_sched #(
   // stimulus controls
   bit                             stim_go;
   bit                             grant_go;
+  bit                             stay_on;
+  int                             stay_end;
+  cmd_e                           stay_cmd;
   bit                             stream_on;
   int                             stream_bank_lo;
   int                             stream_bank_hi;
@@ -597,6 +601,13 @@ module tb_sched #(
     issue_valid[1] = slot_used[1];
     issue[0]       = slot_cmd[0];
     issue[1]       = slot_cmd[1];
+
+    // SRE and SRX of the stay stand-in, for the scheduler checker's bound
+    if (stay_cmd != CMD_NOP && !slot_used[1]) begin
+      issue_valid[1] = 1'b1;
+      issue[1]       = '0;
+      issue[1].cmd   = stay_cmd;
+    end
   end
 
   // ==========================================================================
@@ -709,7 +720,8 @@ module tb_sched #(
   endtask
 
   // A new piece may not start on a forced bank, nor on a bank that holds an
-  // older request past the age cap for another row.
+  // older request past the age cap for another row. Once ages have stopped
+  // at the top, a write counts as older than a read.
   task automatic check_new_piece(int id, int bank, int row_index);
     string message;
     if (force_since[bank] != NEVER && cyc > force_since[bank] + 1) begin
@@ -724,7 +736,8 @@ module tb_sched #(
       if (!reqs[pending[i]].write && reqs[pending[i]].bank == bank && reqs[pending[i]].row != row_index
           && reqs[pending[i]].order < reqs[id].order && !drain_holds(
               pending[i]
-          ) && cyc - reqs[pending[i]].accepted > int'(cfg.age_cap) + AGE_SLACK) begin
+          ) && cyc - reqs[pending[i]].accepted > int'(cfg.age_cap) + AGE_SLACK &&
+              !(reqs[id].write && cyc - reqs[id].accepted > AGE_TOP + AGE_SLACK)) begin
         message = $sformatf(
             "bank %0d starts row %0d request %0d (%0d cycles old) while read %0d for row %0d is %0d cycles old (age cap %0d)",
             bank,
@@ -1353,9 +1366,13 @@ module tb_sched #(
     return !reqs[id].write && reqs[id].issued == 0 && cyc - held_since <= STABLE_CYCLES;
   endfunction
 
+  // The bound of a request queued through a stay counts from its end
   task automatic check_progress();
+    if (stay_on) return;
     foreach (pending[i]) begin
-      if (cyc - reqs[pending[i]].accepted == wait_bound(reqs[pending[i]])) begin
+      int from;
+      from = (reqs[pending[i]].accepted > stay_end) ? reqs[pending[i]].accepted : stay_end;
+      if (cyc - from == wait_bound(reqs[pending[i]])) begin
         fail($sformatf(
              "%s %0d (bank %0d row %0d) not issued %0d cycles after acceptance",
              reqs[pending[i]].write ? "write" : "read piece",
@@ -1678,6 +1695,13 @@ module tb_sched #(
         next_pre[b] = legal_in_cycle(s, make_cmd(CMD_PRE, b), cyc + 1);
         next_rd[b]  = legal_in_cycle(s, make_cmd(CMD_RD, b), cyc + 1);
         next_wr[b]  = legal_in_cycle(s, make_cmd(CMD_WR, b), cyc + 1);
+      end
+      // A power-state stand-in clears every ready bit and blocks every bank
+      if (stay_on) begin
+        next_act = '0;
+        next_pre = '0;
+        next_rd  = '0;
+        next_wr  = '0;
       end
       rdy_act <= next_act;
       rdy_pre <= next_pre;
@@ -2101,6 +2125,45 @@ module tb_sched #(
     if (max_wait > bound) fail($sformatf("drain repeat: a request waited %0d cycles", max_wait));
   endtask
 
+  // Requests queued through a stay longer than the ages count. Once they
+  // have stopped at the top age, the scheduler checker's offer check needs
+  // the oldest read and the oldest write of the channel to go first.
+  localparam int STAY_CYCLES = 70_000;
+
+  task automatic stay_power(cmd_e cmd);
+    stay_cmd = cmd;
+    @(posedge clk);
+    stay_cmd = CMD_NOP;
+  endtask
+
+  task automatic test_stay();
+    int start;
+    int last;
+    stay_on = 1'b1;
+    for (int b = 0; b < NUM_BANKS; b++) act_block[b] <= 1'b1;
+    // The oldest read goes to the last bank group, and row hits in the first
+    // two groups can fill the column slot for a hundred cycles after the stay
+    push_read(NUM_BANKS - 1, 30, 0, 3);
+    for (int i = 0; i < RQ_DEPTH - 5; i++) begin
+      push_read(i % (2 * BANKS_PER_GROUP), 20, (3 * (i / (2 * BANKS_PER_GROUP))) % 60, 3);
+    end
+    for (int i = 0; i < 4; i++)
+      push_write(2 * BANKS_PER_GROUP + i % BANKS_PER_GROUP, 40 + i, 8 * i);
+    while (stim_q.size() != 0 || rd_valid || wr_valid) @(posedge clk);
+    stay_power(CMD_SRE);
+    wait_cycles(STAY_CYCLES);
+    stay_power(CMD_SRX);
+    stay_on  = 1'b0;
+    stay_end = cyc;
+    for (int b = 0; b < NUM_BANKS; b++) act_block[b] <= 1'b0;
+    start = cyc;
+    wait_until_done("stay", 4000);
+    last = 0;
+    foreach (done_cycle[id]) if (done_cycle[id] > last) last = done_cycle[id];
+    $display("stay: %0d requests held %0d cycles, all issued %0d cycles after the stay", RQ_DEPTH,
+             STAY_CYCLES, last - start);
+  endtask
+
   // R5 and random traffic share the generator
   task automatic run_random(int count, int limit);
     gen_left = count;
@@ -2172,6 +2235,9 @@ module tb_sched #(
     wr_due_id = -1;
     stim_go = 1'b1;
     grant_go = 1'b1;
+    stay_on = 1'b0;
+    stay_end = 0;
+    stay_cmd = CMD_NOP;
     stream_on = 1'b0;
     gen_on = 1'b0;
     gen_rate = 100;
@@ -2204,6 +2270,7 @@ module tb_sched #(
       "drain_aged":   test_drain_aged();
       "drain_stream": test_drain_stream(count);
       "drain_repeat": test_drain_repeat(count);
+      "stay":         test_stay();
       "r5": begin
         gen_bank_mask = (1 << 0) | (1 << BANKS_PER_GROUP);
         gen_rows      = 2;

@@ -225,3 +225,11 @@ sched_drain_repeat_C              :=
 sched_drain_repeat_ARGS           := +TEST=drain_repeat +COUNT=40
 sched_drain_repeat_SEED           := 97
 sched_drain_repeat_RANDSTATE      := evn_sched
+
+TESTS += sched_stay
+sched_stay_FILES                  := dv/unit/sched/sched.f
+sched_stay_TOP                    := tb_sched
+sched_stay_C                      :=
+sched_stay_ARGS                   := +TEST=stay
+sched_stay_SEED                   := 101
+sched_stay_RANDSTATE              := evn_sched
