@@ -161,7 +161,8 @@ No. Item                          Reason and state
                                   The scheduler checker applies the all-bank figure for the reset
                                   settings to every test, which is looser than the per-bank and
                                   round-robin bounds and stricter than the bound for a longer age
-                                  cap. The 8 cycles of the pick pipeline are an allowance.
+                                  cap. It also takes the exit times of a power state from the reset
+                                  timing table. The 8 cycles of the pick pipeline are an allowance.
 21  Exit-refresh assumption       The entry rule for self-refresh assumes that the ledger starts
                                   less than one tREFI after the last MRW of the init sequence,
                                   which the specification does not require. A longer init table

@@ -642,7 +642,9 @@ task automatic test_review_t2_drain_repeat();
     drain_pieces[d] = 0;
     drain_writes[d] = 0;
   end
-  restart_low = 0;
+  // No read is past the age cap, and the count stays at zero, until the
+  // first piece has waited that long
+  restart_low = (review_pieces.size() != 0) ? review_pieces[0].accepted + REVIEW_T2_AGE_CAP : 0;
   marks_end   = 0;
   first_expiry = 0;
   expiries    = 0;
