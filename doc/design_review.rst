@@ -104,22 +104,22 @@ T1   Per-bank mode, 16 banks: SRE at 2,915 tCK    high     In per-bank modes the
      stay refreshes nothing, the device debt
      reaches 9 at SRX + 215 tCK and no command
      may issue before tXSR at 288 tCK.
-T2   The drain hold restarts only when no read is medium   When the hold expires the reads past the age sched_drain_repeat;
+T2   The drain hold restarts only when no read is medium   When the hold expires the reads past the age sched_drain_repeat,
      past the age cap. A full read queue keeps             cap are marked, and the hold restarts once   review_t2_drain_repeat
      one aged read nearly always, so the hold is           the marked reads have issued.
      spent once and later drains are cut up by
-     aged reads again.                                                                                  fails (known issues)
+     aged reads again.
 T3   The stated progress bound excludes refresh,  medium   The bound carries a term for the REFAB and   scheduler checker in
-     and a REFPB issues about every 98 cycles in           REFPB commands that can fall in its window.  every test
-     per-bank mode, so it covers almost no read.
+     and a REFPB issues about every 98 cycles in           REFPB commands that can fall in its window.  every test,
+     per-bank mode, so it covers almost no read.                                                        top_fallback_age
 T4   The fixed service term of 4,096 cycles holds low      The service term is stated from the timing   scheduler checker in
      at the reset timing table only (about 4,059           table.                                       every test
      cycles in the worst case). A tRCD of 17
      tCK raises it to about 4,187.
-T5   Round-robin mode after a self-refresh stay   low      At the exit refresh the order moves to the   review_t5_rr_exit
-     of 700 cycles leaves the order at bank 5,             next bank to accrue.
-     so bank 12 waits 877 cycles past its
-     accrual in every interval.
+T5   Round-robin mode after a self-refresh stay   low      At the exit refresh the order moves to the   review_t5_rr_exit,
+     of 700 cycles leaves the order at bank 5,             next bank to accrue.                         review_t5_rr_catch_up;
+     so bank 12 waits 877 cycles past its                                                               review_t5_rr_behind
+     accrual in every interval.                                                                         fails (known issues)
 T6   A drain fed at the full write rate, started  held     A read's hold count cannot restart while it  sched_drain_stream,
      by the high watermark, a fence, an empty              is aged, so it waits at most the age cap     top_drain_rate_4ch
      read queue or a read on an older write.               and the hold plus service.

@@ -19,30 +19,7 @@ formal`` report them apart from new failures.
 === ============================= =================================================================
 No. Test or proof                 Reason and state
 === ============================= =================================================================
-1   review_t2_drain_repeat        Design review case T2. With the read queue kept full of reads
-                                  past the age cap and the write queue refilled to the high
-                                  watermark in rounds, the first two drains issue no read, but
-                                  every later drain carries 200 to 230 reads before its 32 writes.
-                                  The marking of aged reads at the end of the drain hold is in the
-                                  RTL, and the scheduler's own test of it (sched_drain_repeat)
-                                  passes, so the top-level stimulus and the marking rule disagree
-                                  on when the hold is given again. The cause was not found. No
-                                  read waited past the bound of section 7.2 and every bag matched.
-2   top_hist_wrap_4ch             The queue invariant ``a_conflict`` no longer fires. It took the
-                                  oldest request by age, and ages stop at 65,535 cycles, so it was
-                                  corrected to use the queue's order. The newer offer check
-                                  ``a_offer`` now fires on every channel after the self-refresh
-                                  request with pieces in flight. The test's result checks pass.
-                                  Whether the offer check lacks an exemption for a power state or
-                                  the design holds the oldest request too long was not found.
-3   top_srx_limit_4ch             The phase in per-bank mode with a postpone limit of 2 and a pull-in
-                                  limit of 0 expects a self-refresh entry. The entry rule of
-                                  section 7.4 now needs the two limits to add up to three in
-                                  per-bank modes, because a bank behind its staggered accrual counts
-                                  one more, so the engine correctly never enters and the test
-                                  reports no SRE and no exit REFAB. The test was written before that
-                                  rule and has not been updated. Its other phases pass.
-4   fv_rob-prove                  In-order, lossless release through an 8-slot reorder buffer is
+3   fv_rob-prove                  In-order, lossless release through an 8-slot reorder buffer is
                                   not proved for every reachable state after two attempts, the
                                   second with local invariants on every pipeline stage. The
                                   induction step is undecided at 300 s. The bounded results are
@@ -50,7 +27,7 @@ No. Test or proof                 Reason and state
                                   fill every line once, and fv_rob-reuse_bmc, no failure in 22
                                   steps in a steady stream that reaches the second use of every
                                   line. The properties run as concurrent assertions in every test.
-5   fv_sched-prove_read,          The scheduler's age-cap bound at two banks and four-entry queues
+4   fv_sched-prove_read,          The scheduler's age-cap bound at two banks and four-entry queues
     fv_sched-prove_write,         is not proved after two attempts. The second attempt split it
     fv_sched-prove_hold,          into pieces. The command timers' ready-bit bounds and the
     fv_sched-prove_offer,         power-down times are proved by k-induction (fv_sched_timers,
@@ -62,6 +39,32 @@ No. Test or proof                 Reason and state
                                   their limits. No drain piece was written. The composed bound is
                                   therefore estimated, not proved. Every piece runs as a
                                   concurrent assertion in make test.
+5   top_init_wait_4ch             The last MRW of the init table carries the largest delay of its
+                                  field, 65,535 tCK, and self-refresh is requested before the
+                                  sequence runs. The device counts refresh lag from that MRW, so at
+                                  the reset tREFI of 3,120 tCK every bank of every channel owes 21
+                                  refreshes when the sequence ends, and the first command after it,
+                                  the SRE, meets that debt. The device flags every bank in all-bank
+                                  and per-bank mode and the largest debt reaches 22. Section 7.5
+                                  forbids any refresh before the sequence ends, so every wait after
+                                  the last MRW longer than eight tREFI misses the deadline whatever
+                                  the refresh manager does, and a fix needs a rule in the
+                                  specification as well as in the design.
+6   review_t5_rr_behind           Design review case T5 with the order at the next bank to accrue.
+                                  Round-robin mode, postpone 3, pull-in 0, power-down entered after
+                                  the REFPB of bank 11 and self-refresh requested just after bank 8
+                                  accrues in the next interval. The entry pays banks 12 to 15, and
+                                  at the exit refresh banks 0 to 11 owe one each while the order
+                                  stands at bank 12, the next bank to accrue. The rule of section
+                                  7.4 stops the order there, so the first of the owing banks gets
+                                  its REFPB 672 tCK after the exit refresh (at most 416 expected
+                                  for refreshes one tpbR2pbR apart) and the last 1,464 tCK after
+                                  it, and 20 of 24 later accruals have no REFPB within 64 tCK, the
+                                  phase lag of case T5 in every interval. No bank owed the device
+                                  more than one. The section's stated aim that each bank is again
+                                  refreshed as soon as its refresh accrues does not follow from its
+                                  rule here. review_t5_rr_catch_up, where the order stands at a
+                                  paid bank ahead of the next bank to accrue, passes.
 === ============================= =================================================================
 
 1.2 Targets and sign-off steps
@@ -72,7 +75,7 @@ The items below are missed targets and steps that do not pass.
 === ============================= =================================================================
 No. Item                          Reason and state
 === ============================= =================================================================
-6   400 MHz not met before        ``make synth`` builds against a clock 300 ps shorter than the
+7   400 MHz not met before        ``make synth`` builds against a clock 300 ps shorter than the
     layout                        specification's and reports against the 2,500 ps clock of the
                                   SDC. The shipped build misses by 203.7 ps over 278 endpoints and
                                   the one-channel build by 170.4 ps over 235. Before the last
@@ -86,11 +89,11 @@ No. Item                          Reason and state
                                   read capture's tag register through an unbuffered line-index
                                   decode into the latency unit (-170.4 ps). These paths have had
                                   no fix attempt.
-7   Engine area                   The shipped build synthesizes to about 1.9 million cells and the
+8   Engine area                   The shipped build synthesizes to about 1.9 million cells and the
                                   one-channel build to about 1.12 million. The pooling
                                   accumulators and their drain buffer hold about 112,000 bits in
                                   flops, and each channel's scheduler takes about 220,000 cells.
-8   Layout not on the shipped     ``make pnr`` lays out the one-channel build in 18 blocks. 13 blocks
+9   Layout not on the shipped     ``make pnr`` lays out the one-channel build in 18 blocks. 13 blocks
     RTL, pooling unit not run     route with no DRC fault, meet setup and hold at WC and BC and are
                                   proved equal to their RTL, the channel among them after a hold
                                   repair with a larger buffer allowance. They were laid out before the
@@ -104,7 +107,7 @@ No. Item                          Reason and state
                                   machine. The top level has
                                   no logic of its own at one channel (one AND gate of the init
                                   flags), so it has no block.
-9   Coverage not in CI            ``make coverage`` has not run over the whole coverage list. The
+10  Coverage not in CI            ``make coverage`` has not run over the whole coverage list. The
                                   reset tests that failed only under Verilator now pass there (the
                                   testbench waits until every bus model sees the reset release),
                                   and the long performance runs are left out of the list by name.
@@ -113,7 +116,7 @@ No. Item                          Reason and state
                                   idle self-refresh entry with refreshes owed and of a gather that
                                   returns the old record of a racing update now have tests
                                   (top_sr_idle_owed_4ch, top_race_old_4ch) but are not measured.
-10  CI time                       Stage and test times are printed. The simulator of ``make test``
+11  CI time                       Stage and test times are printed. The simulator of ``make test``
                                   keeps no compiled image that a later call can run again, and a
                                   top-level compile takes 1.4 to 2.3 s, so each test still compiles
                                   its own build. The 45-minute figure with coverage included was
@@ -133,59 +136,66 @@ The items below are limits of the design or of its verification.
 === ============================= =================================================================
 No. Item                          Reason and state
 === ============================= =================================================================
-11  Power states need room in     Self-refresh and power-down are not entered when the postpone
+12  Power states need room in     Self-refresh and power-down are not entered when the postpone
     the ledger                    and pull-in limits add up to less than two, because no bank can
                                   reach the postpone limit minus two. In per-bank modes a
                                   self-refresh request also needs three, because a bank that is
                                   behind its staggered accrual counts one more at entry.
-12  Utilization with row updates  With 30% row-update writes and per-bank refresh the four channels
+13  Utilization with row updates  With 30% row-update writes and per-bank refresh the four channels
                                   reach 70.9% to 72.0% of peak, with 1.4 to 1.7 read-write
                                   turnarounds per watermark drain (``make test``,
                                   perf_ratio_updates). All-bank and round-robin refresh reach 64.8%
                                   to 65.6% and 68.6% to 69.7%. No target covers this traffic.
-13  Pooling capacity not          Two rows per cycle at D up to 128 and 0.5 at D = 512 are the
+14  Pooling capacity not          Two rows per cycle at D up to 128 and 0.5 at D = 512 are the
     observable at the port        pool's capacity. Four release lanes carry only 1.33 and 0.44
                                   rows per cycle of such rows, so pool_rate checks the port limit
                                   at those sizes.
-14  Fetcher rate on tiny bags     The token generator starts at most one bag per cycle, so bags of
+15  Fetcher rate on tiny bags     The token generator starts at most one bag per cycle, so bags of
                                   zero or one index run at one token per cycle.
-15  One piece per channel per     The address map enqueues one piece per channel per cycle, so the
+16  One piece per channel per     The address map enqueues one piece per channel per cycle, so the
     cycle                         one-channel build splits about 1.1 rows per cycle.
-16  Murphi pick model cut down   The pick model forces bank 0 only and sends writes to row 1 of
+17  Murphi pick model cut down   The pick model forces bank 0 only and sends writes to row 1 of
                                   bank 0 only, to stay within five minutes. It therefore never
                                   holds writes to two rows of one bank, and a drain that closes a
                                   row between its own writes is not model-checked. It found no
                                   error in 341,772 states in 52 s on a loaded machine, and every
                                   counterexample switch still gives its counterexample (``make
                                   model``).
-17  Test stimulus gaps            The read queues' fill before reset is inferred from the device's
+18  Test stimulus gaps            The read queues' fill before reset is inferred from the device's
                                   owed reads. A histogram bin's saturation needs 2^32 pieces and is
                                   not reached, so the largest-owed counter's saturation stands in
-                                  for it (top_owed_max_4ch). review_t1_srx_bank15 passes but does
-                                  not reach review case T1 itself, because the ledger starts within
-                                  tREFI / 16 of the device's count and the engine refreshed bank
-                                  15 before each entry. No test or proof reaches the round-robin
-                                  order's catch-up after a self-refresh exit.
-18  slang pedantic warnings       Lint runs slang at its default warnings with every warning an
+                                  for it (top_owed_max_4ch). review_t1_srx_bank15 reaches review
+                                  case T1 only when an SRE lands in a window of 83 tCK, so it
+                                  aims up to ten requests by the entry times seen so far. In
+                                  ``make test`` the second request landed there.
+19  slang pedantic warnings       Lint runs slang at its default warnings with every warning an
                                   error. Its extra warning groups report about 350 findings that
                                   have not been reviewed.
-19  Refresh proofs' environment   The refresh proofs hold for two banks, a tREFI of 64 and ready
+20  Refresh proofs' environment   The refresh proofs hold for two banks, a tREFI of 64 and ready
                                   bits low for at most 3 cycles. Other timing values and bank
                                   counts are covered by simulation only, and the device's own
                                   refresh-debt check is not modelled in the proofs.
-20  Progress bound limits         The wait bound of section 7.2 holds in per-bank mode only while
+21  Progress bound limits         The wait bound of section 7.2 holds in per-bank mode only while
                                   the manager does not fall back, because a fallback REFAB that
                                   finds the bank at the pull-in floor is not paid from its ledger.
                                   The scheduler checker applies the all-bank figure for the reset
                                   settings to every test, which is looser than the per-bank and
                                   round-robin bounds and stricter than the bound for a longer age
-                                  cap. The 8 cycles of the pick pipeline are an allowance.
-21  Exit-refresh assumption       The entry rule for self-refresh assumes that the ledger starts
+                                  cap. It also takes the exit times of a power state from the reset
+                                  timing table. The 8 cycles of the pick pipeline are an allowance.
+                                  top_fallback_age holds every read that is past the age cap when a
+                                  fallback REFAB issues, with its bank above the floor, to B with
+                                  each refresh costed as a REFAB, 6,476 cycles at its limits of 4
+                                  and 2 (5,617 with REFPB costs). In ``make test`` 25 such reads
+                                  were seen over 24 fallbacks and the longest wait of any read was
+                                  528 cycles.
+22  Exit-refresh assumption       The entry rule for self-refresh assumes that the ledger starts
                                   less than one tREFI after the last MRW of the init sequence,
                                   which the specification does not require. A longer init table
                                   wait would let the device run ahead of the ledger, in all-bank
-                                  mode once it passes about tREFI minus tXSR.
-22  Simulator restarts under      Under memory pressure the simulator of ``make test`` can restart
+                                  mode once it passes about tREFI minus tXSR. The longest wait the
+                                  table allows is item 5.
+23  Simulator restarts under      Under memory pressure the simulator of ``make test`` can restart
     memory pressure               a run after an internal fault and print that the output before
                                   the restart is not to be trusted. The runs seen ended normally.
 === ============================= =================================================================

@@ -75,42 +75,6 @@ localparam int unsigned GROUP_BAGS = 32;
 localparam int unsigned GROUP_BAG_ROWS = 32;
 localparam int unsigned GROUP_AHEAD = 3;
 
-bit group_posting;
-
-function automatic job_spec group_job(table_info t);
-  job_spec s;
-  s          = new();
-  s.table_id = t.id;
-  s.weighted = $urandom_range(1);
-  for (int b = 0; b < GROUP_BAGS; b++) s.bag_len.push_back(GROUP_BAG_ROWS);
-  for (int p = 0; p < GROUP_BAGS * GROUP_BAG_ROWS; p++) begin
-    int unsigned row;
-    do
-    row = $urandom_range(t.rows - 1);
-    while (gap_bank_group(
-        t.base / 32 + longint'(row) * t.stride
-    ) != 0);
-    s.fixed_index.push_back(row);
-    if (!perf_row_seen.exists(row)) begin
-      perf_row_seen[row] = 1'b1;
-      backdoor_record(t, row);
-    end
-  end
-  return s;
-endfunction
-
-task automatic group_post_jobs(table_info t);
-  while (group_posting) begin
-    if (jobs.size() - jobs_checked < GROUP_AHEAD) begin
-      job_spec s;
-      s = group_job(t);
-      wait_cycles(2);
-      run_jobs('{s});
-    end else begin
-      wait_cycles(32);
-    end
-  end
-endtask
 
 // ==========================================================================
 // Round-robin refresh in bank order under reads
@@ -152,17 +116,17 @@ task automatic round_phase(bit grouped);
     t = new_table(0, 0, GROUP_ROWS, 128, 4);
     program_table(t);
     enable_engine();
-    group_posting = 1'b1;
+    jobs_posting = 1'b1;
     fork
-      group_post_jobs(t);
+      post_jobs_ahead(t, ROWS_GROUP_ZERO, GROUP_BAGS, GROUP_BAG_ROWS, GROUP_AHEAD);
     join_none
   end else begin
     t = new_table(0, 0, PERF_TABLE_BYTES / 96, 128, 3);
     program_table(t);
     enable_engine();
-    perf_posting = 1'b1;
+    jobs_posting = 1'b1;
     fork
-      perf_post_jobs(t);
+      post_jobs_ahead(t, ROWS_NOT_UPDATED, PERF_BAGS, PERF_BAG_ROWS, PERF_JOBS_AHEAD);
     join_none
   end
   wait_cycles(ROUND_WARMUP);
@@ -244,8 +208,7 @@ task automatic round_phase(bit grouped);
   end
 
   // Paid once the reads end
-  perf_posting  = 1'b0;
-  group_posting = 1'b0;
+  jobs_posting = 1'b0;
   wait_cycles(64);
   wait_jobs(1_000_000);
   wait_cycles(ROUND_PAY * timing_now[T_REFI] / 2);
@@ -821,9 +784,9 @@ task automatic test_owed_max();
   t = new_table(0, 0, GROUP_ROWS, 128, 4);
   program_table(t);
   enable_engine();
-  group_posting = 1'b1;
+  jobs_posting = 1'b1;
   fork
-    group_post_jobs(t);
+    post_jobs_ahead(t, ROWS_GROUP_ZERO, GROUP_BAGS, GROUP_BAG_ROWS, GROUP_AHEAD);
   join_none
 
   // Climb to the limit, against the device's largest debt
@@ -889,7 +852,7 @@ task automatic test_owed_max();
       end
     end
   end
-  group_posting = 1'b0;
+  jobs_posting = 1'b0;
   wait_cycles(64);
   wait_jobs(1_000_000);
   compare_refresh_counters();
@@ -919,15 +882,15 @@ task automatic test_owed_max();
   end
 
   // Back at the limit under reads
-  group_posting = 1'b1;
+  jobs_posting = 1'b1;
   fork
-    group_post_jobs(t);
+    post_jobs_ahead(t, ROWS_GROUP_ZERO, GROUP_BAGS, GROUP_BAG_ROWS, GROUP_AHEAD);
   join_none
   max_wait_forced(name, none, forced_now);
   wait_cycles(timing_now[T_REFI] / 2);
   max_read_owed(third);
   max_check_ceiling(name, "after CTRL.CLEAR", third);
-  group_posting = 1'b0;
+  jobs_posting = 1'b0;
   wait_cycles(64);
   wait_jobs(1_000_000);
 endtask
@@ -980,65 +943,17 @@ task automatic reset_valids_low(int unsigned cycles);
            bad);
 endtask
 
-// Register write and read, window write and read, all presented in the
-// first cycle after reset
-task automatic first_cycle_every_port();
-  logic        [ 31:0] id_value;
-  bit                  read_ok;
-  bit                  write_ok;
-  bit                  window_read_ok;
-  window_burst         first_write;
-  logic        [255:0] data           [$];
-  logic        [ 31:0] strb           [$];
-  data                    = '{{8{$urandom}}};
-  strb                    = '{'1};
-  first_write             = new();
-  first_write.id          = 4'h5;
-  first_write.addr        = 34'h0000_3000;
-  first_write.len         = 0;
-  first_write.size        = 3'd5;
-  first_write.burst       = 2'b01;
-  first_write.data        = data;
-  first_write.strb        = strb;
-  first_write.expect_resp = RESP_SLVERR;
-  release_reset();
-  u_win.post_now(first_write);
-  fork
-    u_axil.read(REG_ID, id_value, read_ok);
-    u_axil.write(REG_RING_TAIL, 32'd1, write_ok);
-    u_win.read_burst(4'h7, 34'h0000_0400, 8'd2, window_read_ok);
-    begin
-      @(posedge clk);
-      if (!(axil_arvalid && axil_arready))
-        fail("register read not accepted in the first cycle after reset");
-      if (!(axil_awvalid && axil_awready))
-        fail("register write address not accepted in the first cycle after reset");
-      if (!(axil_wvalid && axil_wready))
-        fail("register write data not accepted in the first cycle after reset");
-      if (!(s_awvalid && s_awready))
-        fail("window write address not accepted in the first cycle after reset");
-      if (!(s_arvalid && s_arready))
-        fail("window read address not accepted in the first cycle after reset");
-      if (!(m_awready && m_wready && m_arready))
-        $display("note: host memory not ready in the first cycle after reset");
-      if (!(s_wvalid && s_wready))
-        $display("note: window write data waited for its address after reset");
-    end
-  join
-  u_win.wait_done(first_write);
-  if (!read_ok || id_value !== ID_VALUE)
-    fail($sformatf("ID read after reset gave 0x%08h", id_value));
-  if (!write_ok) fail("RING_TAIL write after reset not completed");
-  if (!window_read_ok) fail("window read after reset not completed");
-  reg_expect(REG_RING_TAIL, 1, 32'hffff);
-endtask
-
 task automatic quiet_traffic();
-  int unsigned rows[$];
+  int unsigned     rows        [$];
+  longint unsigned host_writes;
+  host_writes = u_host.write_bursts;
   run_jobs('{new_spec(QUIET_TABLE, 32, 24, 48, 1'b1), new_spec(QUIET_TABLE, 32, 24, 48),
            new_spec(QUIET_TABLE, 32, 24, 48, 1'b1), new_spec(QUIET_TABLE, 32, 24, 48)});
   for (int r = 600; r < 760; r++) rows.push_back(r);
-  while (u_host.write_bursts < 3) @(posedge clk);
+
+  // Hold the updates until these jobs write output. The host burst count
+  // runs on across resets, so it is taken relative to its value here.
+  while (u_host.write_bursts < host_writes + 3) @(posedge clk);
   load_table(tables[QUIET_TABLE], rows, 4, 1, 1'b0);
 endtask
 
@@ -1053,10 +968,8 @@ task automatic quiet_settings();
 endtask
 
 task automatic test_reset_quiet();
-  longint unsigned start;
   longint unsigned host_reads;
   longint unsigned host_writes;
-  bit              busy;
 
   start_phase(ref_ctrl_value(1'b1, REF_PER_BANK, 6, 4, 3));
   quiet_settings();
@@ -1076,13 +989,7 @@ task automatic test_reset_quiet();
     quiet_traffic();
 
     // Rows in flight on every channel, host and window transfers open
-    start = cycle;
-    do begin
-      @(posedge clk);
-      busy = !u_win.idle() && u_host.reads_outstanding > 0 && u_host.writes_outstanding > 0;
-      foreach (ddr_returns_owed[c]) if (ddr_returns_owed[c] == 0) busy = 1'b0;
-    end while (!busy && cycle - start < BUSY_TIMEOUT);
-    if (!busy) fail("no cycle had every channel, the host port and the window busy at once");
+    wait_all_busy();
     monitor_run    = 1'b0;
     reset_expected = 1'b1;
     reset_cycles   = (n == 0) ? 1 : $urandom_range(12, 2);
@@ -1095,7 +1002,7 @@ task automatic test_reset_quiet();
     clear_env(1'b1);
     host_reads  = u_host.read_bursts;
     host_writes = u_host.write_bursts;
-    first_cycle_every_port();
+    first_cycle_access(4'h5, 34'h0000_3000, {8{$urandom}}, 1'b1, 4'h7, 34'h0000_0400, 8'd2);
     reset_expected = 1'b0;
 
     // Registers at reset values and the engine quiet
