@@ -93,20 +93,25 @@ No. Item                          Reason and state
                                   one-channel build to about 1.12 million. The pooling
                                   accumulators and their drain buffer hold about 112,000 bits in
                                   flops, and each channel's scheduler takes about 220,000 cells.
-9   Layout not on the shipped     ``make pnr`` lays out the one-channel build in 18 blocks. 13 blocks
-    RTL, pooling unit not run     route with no DRC fault, meet setup and hold at WC and BC and are
-                                  proved equal to their RTL, the channel among them after a hold
-                                  repair with a larger buffer allowance. They were laid out before the
-                                  write-drain changes and the last self-refresh entry change, so
-                                  the scheduler, refresh and channel blocks are not laid out on the
-                                  RTL that ships.
-                                  The four pooling stages passed in earlier runs on RTL that has
-                                  not changed since and were not rerun. The pooling unit laid out
-                                  whole (about 470,000 cells at one chunk) was stopped in global
-                                  placement three times, twice by a lack of memory on the shared
-                                  machine. The top level has
-                                  no logic of its own at one channel (one AND gate of the init
-                                  flags), so it has no block.
+9   Layout not on the shipped     ``make pnr`` lays out the one-channel build in 18 blocks. On the
+    RTL, pooling unit not run     current RTL three pooling stages pass (pool_prep, pool_out and
+                                  pool_in: every net routed, no DRC fault, setup and hold met at
+                                  WC and BC, routed netlist proved equal to the RTL). The
+                                  accumulator stage (pool_acc, 316,645 cells after synthesis)
+                                  placed and passed clock tree synthesis and global routing, and
+                                  was stopped in detailed routing with 13,530 router violations
+                                  after the second of up to 30 iterations, falling from 83,013.
+                                  Its layout resumes at that stage. The pooling unit (pool) is now
+                                  laid out around its four stages as hard blocks, because laid out
+                                  flat (about 470,000 cells) it ran out of memory in global
+                                  placement. It needs the accumulator's abstract views and has not
+                                  run. The other blocks were laid out in earlier runs, of which 13
+                                  passed, before the scheduler's write-drain changes and the
+                                  refresh manager's last self-refresh entry change. The
+                                  scheduler, refresh and channel blocks are therefore not laid out
+                                  on the RTL that ships. The top level has no logic of its own at
+                                  one channel (one AND gate of the init flags), so it has no
+                                  block.
 10  Coverage not in CI            ``make coverage`` has not run over the whole coverage list. The
                                   reset tests that failed only under Verilator now pass there (the
                                   testbench waits until every bus model sees the reset release),
@@ -154,7 +159,7 @@ No. Item                          Reason and state
                                   zero or one index run at one token per cycle.
 16  One piece per channel per     The address map enqueues one piece per channel per cycle, so the
     cycle                         one-channel build splits about 1.1 rows per cycle.
-17  Murphi pick model cut down   The pick model forces bank 0 only and sends writes to row 1 of
+17  Murphi pick model cut down    The pick model forces bank 0 only and sends writes to row 1 of
                                   bank 0 only, to stay within five minutes. It therefore never
                                   holds writes to two rows of one bank, and a drain that closes a
                                   row between its own writes is not model-checked. It found no
