@@ -105,7 +105,10 @@ No. Item                          Reason and state
                                   laid out around its four stages as hard blocks, because laid out
                                   flat (about 470,000 cells) it ran out of memory in global
                                   placement. It needs the accumulator's abstract views and has not
-                                  run. The other blocks were laid out in earlier runs, of which 13
+                                  run. The stages route signals up to M7, which their LEF views
+                                  block over each stage, so whether the parent's M6 power straps
+                                  reach the stages' M5 power pins is not yet known.
+                                  The other blocks were laid out in earlier runs, of which 13
                                   passed, before the scheduler's write-drain changes and the
                                   refresh manager's last self-refresh entry change. The
                                   scheduler, refresh and channel blocks are therefore not laid out

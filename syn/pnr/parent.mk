@@ -18,5 +18,6 @@ export ADDITIONAL_GDS   = $(foreach block,$(HARD_BLOCKS),$(dir $(block))6_final.
 # kept free of cells for the wires that reach them
 export MACRO_PLACE_HALO = 6 6
 
-# Straps on M6 reach the blocks' M5 power pins
+# The platform's grid for a parent of blocks, which joins M6 straps to the
+# blocks' M5 power pins
 export PDN_TCL = $(PLATFORM_DIR)/openRoad/pdn/BLOCKS_grid_strategy.tcl
