@@ -541,8 +541,22 @@ refresh is disabled owes no exit refresh.
 Writing CTRL.INIT_START runs the INIT_LEN entries of the init table on every
 channel, in order, in slot 0. Each entry's command is issued and the next one
 waits its delay in tCK. STATUS.INIT_DONE is set when every channel has
-finished. No ACT, RD, WR or refresh is issued before that, and the refresh
-ledger starts at zero owed when the sequence ends.
+finished. No ACT, RD or WR is issued before that.
+
+Refresh starts at the last MRW of the table, because the device counts its
+refresh debt from that command (section 7.4). The refresh ledger starts at
+zero owed in the engine cycle in which that MRW is issued, and its intervals
+run from there, so a wait of any length after the last MRW is refreshed as
+idle time after the sequence would be. In the waits of the entries that
+follow the last MRW the refresh manager issues PRE, PREAB, REFPB and REFAB
+under the rules of section 7.4. Power-down and self-refresh are not entered
+before STATUS.INIT_DONE. An entry whose delay has passed comes first: no
+refresh command is issued while it is due, and it is issued only once
+floor((m + 2) / 2) engine cycles have passed since the last refresh command,
+where m is the largest of tRP, tRPab, tRRD, tFAW, tRFCab, tRFCpb and
+tpbR2pbR. Refresh can therefore lengthen the sequence. Refresh commands held
+in the table are not paid into the ledger. A table without an MRW starts the
+ledger when the sequence ends.
 
 8. Jobs, ordering and errors
 ============================

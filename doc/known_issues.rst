@@ -163,7 +163,9 @@ No. Item                          Reason and state
                                   not reach review case T1 itself, because the ledger starts within
                                   tREFI / 16 of the device's count and the engine refreshed bank
                                   15 before each entry. No test or proof reaches the round-robin
-                                  order's catch-up after a self-refresh exit.
+                                  order's catch-up after a self-refresh exit. No test in the suite
+                                  yet runs an init table with a long wait after its last MRW
+                                  (section 7.5 of the Interface Specification).
 18  slang pedantic warnings       Lint runs slang at its default warnings with every warning an
                                   error. Its extra warning groups report about 350 findings that
                                   have not been reviewed.
@@ -178,12 +180,7 @@ No. Item                          Reason and state
                                   settings to every test, which is looser than the per-bank and
                                   round-robin bounds and stricter than the bound for a longer age
                                   cap. The 8 cycles of the pick pipeline are an allowance.
-21  Exit-refresh assumption       The entry rule for self-refresh assumes that the ledger starts
-                                  less than one tREFI after the last MRW of the init sequence,
-                                  which the specification does not require. A longer init table
-                                  wait would let the device run ahead of the ledger, in all-bank
-                                  mode once it passes about tREFI minus tXSR.
-22  Simulator restarts under      Under memory pressure the simulator of ``make test`` can restart
+21  Simulator restarts under      Under memory pressure the simulator of ``make test`` can restart
     memory pressure               a run after an internal fault and print that the output before
                                   the restart is not to be trusted. The runs seen ended normally.
 === ============================= =================================================================

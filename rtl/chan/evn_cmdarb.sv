@@ -14,6 +14,7 @@ module evn_cmdarb
     input  logic          [  INIT_IDX_W:0] i_init_len,
     input  init_entry_t   [INIT_DEPTH-1:0] i_init_seq,
     output logic                           o_init_done,
+    output logic                           o_ref_run,
     input  logic                           i_col_valid,
     input  phy_cmd_t                       i_col,
     output logic                           o_col_grant,
@@ -103,10 +104,36 @@ module evn_cmdarb
   // ==========================================================================
   // Init sequence
   // ==========================================================================
-  logic     init_valid;
-  phy_cmd_t init_cmd;
-  logic     init_running;
-  logic     init_done;
+  logic                   init_valid;
+  phy_cmd_t               init_cmd;
+  logic                   init_running;
+  logic                   init_done;
+  logic                   init_ref_open;
+  logic                   init_ref_issued;
+  logic                   ref_allowed;
+
+  // Refresh in the rest of the init sequence waits out the longest timer
+  // that a refresh command starts before the next entry.
+  logic     [TIMER_W-1:0] hold_span;
+  logic     [TIMER_W-1:0] hold_r;
+
+  always_comb begin
+    hold_span = '0;
+    for (int p = 0; p < TIMING_COUNT; p++) begin
+      if (timing_e'(p) inside {T_RP, T_RPAB, T_RRD, T_FAW, T_RFCAB, T_RFCPB, T_PBR2PBR}
+          && i_timing[p][TIMER_W-1:0] > hold_span) begin
+        hold_span = i_timing[p][TIMER_W-1:0];
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      hold_r <= '0;
+    end else begin
+      hold_r <= TIMER_W'(({1'b0, hold_span} + (TIMER_W + 1)'(2)) >> 1);
+    end
+  end
 
   evn_cmdarb_init u_init (
       .i_clk        (i_clk),
@@ -114,13 +141,18 @@ module evn_cmdarb
       .i_start      (i_init_start),
       .i_len        (i_init_len),
       .i_seq        (i_init_seq),
+      .i_hold       (hold_r),
+      .i_ref_issued (init_ref_issued),
       .o_issue_valid(init_valid),
       .o_issue      (init_cmd),
       .o_running    (init_running),
+      .o_ref_run    (o_ref_run),
+      .o_ref_open   (init_ref_open),
       .o_done       (init_done)
   );
 
   assign o_init_done = init_done;
+  assign ref_allowed = init_done || init_ref_open;
 
   // ==========================================================================
   // Read capture
@@ -154,12 +186,14 @@ module evn_cmdarb
   logic     [OFFERS-1:0]                 offer_activate;
   logic     [OFFERS-1:0][           1:0] offer_legal;
 
-  assign offer[OFFER_COL]       = i_col;
-  assign offer[OFFER_ROW]       = i_row;
-  assign offer[OFFER_REF]       = i_ref;
+  assign offer[OFFER_COL] = i_col;
+  assign offer[OFFER_ROW] = i_row;
+  assign offer[OFFER_REF] = i_ref;
   assign offer_valid[OFFER_COL] = i_col_valid && init_done;
   assign offer_valid[OFFER_ROW] = i_row_valid && init_done;
-  assign offer_valid[OFFER_REF] = i_ref_valid && init_done;
+  assign offer_valid[OFFER_REF] = i_ref_valid
+                                  && (init_done || (init_ref_open
+                                      && (i_ref.cmd inside {CMD_PRE, CMD_PREAB, CMD_REFAB, CMD_REFPB})));
 
   always_comb begin
     for (int k = 0; k < OFFERS; k++) begin
@@ -271,6 +305,7 @@ module evn_cmdarb
   assign o_row_grant = grant[OFFER_ROW];
   assign o_ref_grant = grant[OFFER_REF];
   assign rd_issue    = grant[OFFER_COL] && (i_col.cmd == CMD_RD);
+  assign init_ref_issued = grant[OFFER_REF] && !init_done;
 
   // ==========================================================================
   // Slots to the PHY
@@ -352,8 +387,8 @@ module evn_cmdarb
     o_rdy_pre   = init_done ? legal_pre[1] : '0;
     o_rdy_rd    = (init_done && rd_space) ? legal_rd[1] : '0;
     o_rdy_wr    = init_done ? legal_wr[1] : '0;
-    o_rdy_refpb = init_done ? legal_refpb[1] : '0;
-    o_rdy_refab = init_done && legal_refab[1];
+    o_rdy_refpb = ref_allowed ? legal_refpb[1] : '0;
+    o_rdy_refab = ref_allowed && legal_refab[1];
   end
 
   // ==========================================================================
@@ -368,7 +403,7 @@ module evn_cmdarb
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
       .i_timing     (i_timing),
-      .i_checked    (init_done),
+      .i_checked    (o_ref_run),
       .i_issue_valid(o_issue_valid),
       .i_issue      (o_issue),
       .o_violation  (timer_violation)
@@ -400,9 +435,11 @@ module evn_cmdarb
   // nothing but the init sequence before it is done
   a_init_first :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    !init_done |-> (grant == '0) && (o_rdy_act == '0) && !o_rdy_refab);
+    !init_done |-> !o_col_grant && !o_row_grant && (o_rdy_act == '0)
+      && (!o_ref_grant || init_ref_open));
   a_init_alone :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) init_running |-> (grant == '0));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    init_valid || (init_running && !init_ref_open) |-> (grant == '0));
 
   // column commands go to open banks
   a_col_open :

@@ -111,6 +111,7 @@ module evn_channel
   logic                                  ev_lag;
   logic     [ NUM_BANKS-1:0][OWED_W-1:0] owed;
   logic                                  tag_error;
+  logic                                  ref_run;
 
   evn_sched #(
       .NUM_BANKS(NUM_BANKS),
@@ -156,7 +157,7 @@ module evn_channel
       .i_rst_n       (i_rst_n),
       .i_cfg         (cfg.refresh),
       .i_trefi       (cfg.timing[T_REFI]),
-      .i_init_done   (o_init_done),
+      .i_init_done   (ref_run),
       .i_rd_pending  (rd_pending),
       .i_wr_pending  (wr_pending),
       .i_drain       (drain),
@@ -187,6 +188,7 @@ module evn_channel
       .i_init_len    (cfg.init_len),
       .i_init_seq    (cfg.init_seq),
       .o_init_done   (o_init_done),
+      .o_ref_run     (ref_run),
       .i_col_valid   (col_valid),
       .i_col         (col_cmd),
       .o_col_grant   (col_grant),
