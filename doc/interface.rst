@@ -390,8 +390,9 @@ stated otherwise::
     S      = ((RQ_DEPTH + 1) * tPIECE + WQ_DEPTH * tWRITE) / 2 + 8
     tPIECE = max(tRC, tRP + max(tRAS, tRCD + (N - 1) * tCCD_L + tRTP))
     tWRITE = max(tRC, tRP + max(tRAS, tRCD + tWR))
-    R      = n * tREF / 2
+    R      = (n * tREF + f * tREFab) / 2
     n      = floor(B / (tREFI / 2)) + 1 + P + Q
+    f      = floor(B / (tREFI / 2)) + 2
 
 The service term S covers the requests accepted ahead of the request once it
 is past the age cap, each taken as a row miss in the request's own bank, and
@@ -400,27 +401,40 @@ count of the largest record, ceil((4 + DIM_LIMIT / 2) / 32), which is 9. The
 8 cycles cover the pick pipeline. The third term is the drain hold.
 
 The refresh term R counts every refresh that covers the request's bank
-within the B cycles. Each costs tREF, which is tRPab + tRFCab for a REFAB and
-tRP + tRFCpb for a REFPB. The bank accrues at most floor(B / (tREFI / 2)) + 1
-refreshes in that window, and its owed count can fall by at most P + Q, the
-postpone limit plus the pull-in limit, so n bounds their number. In
-round-robin mode P + Q is replaced by one, for a refresh that accrued just
-before the window. B is the smallest value that meets these terms. In
-per-bank mode a fallback REFAB that finds the bank at the pull-in floor is
-not paid from its ledger, so the bound holds there only while the manager
-does not fall back.
+within the B cycles. Each costs tREF, which is tREFab = tRPab + tRFCab for a
+REFAB and tRP + tRFCpb for a REFPB. The bank accrues at most
+floor(B / (tREFI / 2)) + 1 refreshes in that window, and its owed count can
+fall by at most P + Q, the postpone limit plus the pull-in limit, so n bounds
+the refreshes paid from its ledger. In round-robin mode P + Q is replaced by
+one, for a refresh that accrued just before the window. B is the smallest
+value that meets these terms.
+
+The term f counts the fallback REFABs of per-bank mode and is zero in the
+other modes. A fallback REFAB that finds the bank at the pull-in floor is not
+paid from its ledger, so these are counted apart, each at the REFAB cost, and
+n is taken at the REFPB cost. Every fallback pays one from each bank above
+the floor. The bank forced for the last fallback in the window owed at most
+P when the window began, and while a bank accrues fewer than P + Q times in
+the window it cannot rise from the floor to P, so that bank was paid by every
+earlier fallback. At most floor(B / (tREFI / 2)) + 1 fallbacks therefore
+precede the last one, whatever the fallback threshold. The bound for per-bank
+mode holds when floor(B / (tREFI / 2)) + 1 is less than P + Q, which the reset
+settings meet with 5 against 16. The ledger does not count such a REFAB
+instead. A device credits at most eight pulled-in refreshes, the largest
+pull-in limit, so at that limit a ledger taken below the floor would show one
+refresh less than the device owes.
 
 The table below gives the terms for the reset timing table (tPIECE = 68 tCK,
 tWRITE = 58 tCK), the reset SCHED_AGE of 256 and the reset postpone and
 pull-in limits of 8, in engine cycles for the default build.
 
-=================== ======= ======== ======= ======= ====================
-Refresh mode        S       Hold     n       R       B
-=================== ======= ======== ======= ======= ====================
-All-bank            4,074   512      22      3,267   8,109
-Per-bank            4,074   512      21      1,628   6,470
-Round-robin         4,074   512      5       388     5,230
-=================== ======= ======== ======= ======= ====================
+=================== ======= ======== ======= ======= ======= ==============
+Refresh mode        S       Hold     n       f       R       B
+=================== ======= ======== ======= ======= ======= ==============
+All-bank            4,074   512      22      0       3,267   8,109
+Per-bank            4,074   512      21      6       2,519   7,361
+Round-robin         4,074   512      5       0       388     5,230
+=================== ======= ======== ======= ======= ======= ==============
 
 7.3 Timing parameters
 ---------------------

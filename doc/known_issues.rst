@@ -173,10 +173,11 @@ No. Item                          Reason and state
                                   bits low for at most 3 cycles. Other timing values and bank
                                   counts are covered by simulation only, and the device's own
                                   refresh-debt check is not modelled in the proofs.
-20  Progress bound limits         The wait bound of section 7.2 holds in per-bank mode only while
-                                  the manager does not fall back, because a fallback REFAB that
-                                  finds the bank at the pull-in floor is not paid from its ledger.
-                                  The scheduler checker applies the all-bank figure for the reset
+20  Progress bound limits         The wait bound of section 7.2 counts the fallback REFABs of
+                                  per-bank mode apart, by an argument that holds while a bank
+                                  accrues fewer than P + Q times within the bound. The reset
+                                  settings meet it, and the term is reasoned, not proved. The
+                                  scheduler checker applies the all-bank figure for the reset
                                   settings to every test, which is looser than the per-bank and
                                   round-robin bounds and stricter than the bound for a longer age
                                   cap. The 8 cycles of the pick pipeline are an allowance.
