@@ -26,17 +26,18 @@ cover: depth 48
 smtbmc yices
 
 [script]
-prove_all_bank: read_slang -D SYNTHESIS -D FORMAL evn_pkg.sv evn_refresh_ledger.sv evn_refresh_pick.sv evn_refresh.sv fv_refresh_sva.sv fv_refresh.sv --top fv_refresh -G MODES=1
-prove_per_bank: read_slang -D SYNTHESIS -D FORMAL evn_pkg.sv evn_refresh_ledger.sv evn_refresh_pick.sv evn_refresh.sv fv_refresh_sva.sv fv_refresh.sv --top fv_refresh -G MODES=6
-power_all_bank: read_slang -D SYNTHESIS -D FORMAL evn_pkg.sv evn_refresh_ledger.sv evn_refresh_pick.sv evn_refresh.sv fv_refresh_sva.sv fv_refresh.sv --top fv_refresh -G MODES=1 -G POWER=1
-power_per_bank: read_slang -D SYNTHESIS -D FORMAL evn_pkg.sv evn_refresh_ledger.sv evn_refresh_pick.sv evn_refresh.sv fv_refresh_sva.sv fv_refresh.sv --top fv_refresh -G MODES=6 -G POWER=1
-cover: read_slang -D SYNTHESIS -D FORMAL evn_pkg.sv evn_refresh_ledger.sv evn_refresh_pick.sv evn_refresh.sv fv_refresh_sva.sv fv_refresh.sv --top fv_refresh -G MODES=7 -G POWER=1
+prove_all_bank: read_slang -D SYNTHESIS -D FORMAL evn_pkg.sv evn_refresh_ledger.sv evn_refresh_pick.sv evn_refresh_power.sv evn_refresh.sv fv_refresh_sva.sv fv_refresh.sv --top fv_refresh -G MODES=1
+prove_per_bank: read_slang -D SYNTHESIS -D FORMAL evn_pkg.sv evn_refresh_ledger.sv evn_refresh_pick.sv evn_refresh_power.sv evn_refresh.sv fv_refresh_sva.sv fv_refresh.sv --top fv_refresh -G MODES=6
+power_all_bank: read_slang -D SYNTHESIS -D FORMAL evn_pkg.sv evn_refresh_ledger.sv evn_refresh_pick.sv evn_refresh_power.sv evn_refresh.sv fv_refresh_sva.sv fv_refresh.sv --top fv_refresh -G MODES=1 -G POWER=1
+power_per_bank: read_slang -D SYNTHESIS -D FORMAL evn_pkg.sv evn_refresh_ledger.sv evn_refresh_pick.sv evn_refresh_power.sv evn_refresh.sv fv_refresh_sva.sv fv_refresh.sv --top fv_refresh -G MODES=6 -G POWER=1
+cover: read_slang -D SYNTHESIS -D FORMAL evn_pkg.sv evn_refresh_ledger.sv evn_refresh_pick.sv evn_refresh_power.sv evn_refresh.sv fv_refresh_sva.sv fv_refresh.sv --top fv_refresh -G MODES=7 -G POWER=1
 prep -top fv_refresh
 
 [files]
 ../../rtl/pkg/evn_pkg.sv
 ../../rtl/chan/evn_refresh_ledger.sv
 ../../rtl/chan/evn_refresh_pick.sv
+../../rtl/chan/evn_refresh_power.sv
 ../../rtl/chan/evn_refresh.sv
 fv_refresh_sva.sv
 fv_refresh.sv

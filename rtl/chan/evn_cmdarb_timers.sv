@@ -1,5 +1,5 @@
 // ============================================================================
-// evn_cmdarb_timers.sv : per-bank and per-rank command timers
+// evn_cmdarb_timers.sv : bank and bank-group command timers
 // ============================================================================
 
 module evn_cmdarb_timers
@@ -34,15 +34,8 @@ module evn_cmdarb_timers
   localparam int BANK_IDX_W = $clog2(NUM_BANKS);
   localparam int BA_USED_W = BANK_IDX_W - BG_W;
   localparam int CNT_W = TIMER_W + 1;
-  localparam int FAW_ACTS = 4;
 
   typedef logic [CNT_W-1:0] cnt_t;
-
-  typedef enum logic [1:0] {
-    PWR_ACTIVE = 2'd0,
-    PWR_DOWN   = 2'd1,
-    PWR_SELF   = 2'd2
-  } pwr_e;
 
   // ==========================================================================
   // Helpers
@@ -120,34 +113,22 @@ module evn_cmdarb_timers
   logic [1:0]                 slot_refpb;
   logic [1:0]                 slot_preab;
   logic [1:0]                 slot_refab;
-  logic [1:0]                 slot_sre;
-  logic [1:0]                 slot_srx;
-  logic [1:0]                 slot_pde;
-  logic [1:0]                 slot_pdx;
-  logic [1:0]                 slot_mrw;
   logic [1:0]                 slot_reset;
-  logic [1:0]                 slot_activate;
   logic [1:0][BANK_IDX_W-1:0] slot_bank;
 
   // The arbiter decodes each offer before the grant, so a slot's command and
   // bank arrive here as one-hot selects rather than fields to compare.
   always_comb begin
     for (int s = 0; s < 2; s++) begin
-      slot_act[s]      = i_issue_kind[s][CMD_ACT];
-      slot_pre[s]      = i_issue_kind[s][CMD_PRE];
-      slot_rd[s]       = i_issue_kind[s][CMD_RD];
-      slot_wr[s]       = i_issue_kind[s][CMD_WR];
-      slot_refpb[s]    = i_issue_kind[s][CMD_REFPB];
-      slot_preab[s]    = i_issue_kind[s][CMD_PREAB];
-      slot_refab[s]    = i_issue_kind[s][CMD_REFAB];
-      slot_sre[s]      = i_issue_kind[s][CMD_SRE];
-      slot_srx[s]      = i_issue_kind[s][CMD_SRX];
-      slot_pde[s]      = i_issue_kind[s][CMD_PDE];
-      slot_pdx[s]      = i_issue_kind[s][CMD_PDX];
-      slot_mrw[s]      = i_issue_kind[s][CMD_MRW];
-      slot_reset[s]    = i_issue_kind[s][CMD_RESET];
-      slot_activate[s] = slot_act[s] || slot_refpb[s];
-      slot_bank[s]     = {i_issue[s].bg, i_issue[s].ba[BA_USED_W-1:0]};
+      slot_act[s]   = i_issue_kind[s][CMD_ACT];
+      slot_pre[s]   = i_issue_kind[s][CMD_PRE];
+      slot_rd[s]    = i_issue_kind[s][CMD_RD];
+      slot_wr[s]    = i_issue_kind[s][CMD_WR];
+      slot_refpb[s] = i_issue_kind[s][CMD_REFPB];
+      slot_preab[s] = i_issue_kind[s][CMD_PREAB];
+      slot_refab[s] = i_issue_kind[s][CMD_REFAB];
+      slot_reset[s] = i_issue_kind[s][CMD_RESET];
+      slot_bank[s]  = {i_issue[s].bg, i_issue[s].ba[BA_USED_W-1:0]};
     end
   end
 
@@ -338,86 +319,6 @@ module evn_cmdarb_timers
     end
   end
 
-  // ==========================================================================
-  // Rank timers
-  // ==========================================================================
-  cnt_t                rrd_wait_r;
-  cnt_t                rrd_wait_nxt;
-  cnt_t                pbr_wait_r;
-  cnt_t                pbr_wait_nxt;
-  cnt_t                pb_end_r;
-  cnt_t                pb_end_nxt;
-  cnt_t                any_wait_r;
-  cnt_t                any_wait_nxt;
-  cnt_t                pwr_wait_r;
-  cnt_t                pwr_wait_nxt;
-  pwr_e                pwr_r;
-  pwr_e                pwr_nxt;
-  cnt_t [FAW_ACTS-1:0] faw_step_r;
-  logic [         1:0] faw_act_r;
-  cnt_t [FAW_ACTS-1:0] faw_now;
-
-  always_comb begin
-    rrd_wait_nxt = step(rrd_wait_r);
-    pbr_wait_nxt = step(pbr_wait_r);
-    pb_end_nxt   = step(pb_end_r);
-    any_wait_nxt = step(any_wait_r);
-    pwr_wait_nxt = step(pwr_wait_r);
-    pwr_nxt      = pwr_r;
-
-    for (int s = 0; s < 2; s++) begin
-      if (slot_activate[s]) begin
-        rrd_wait_nxt = maxc(step(rrd_wait_r), span_r[s][T_RRD]);
-      end
-      if (slot_refpb[s]) begin
-        pbr_wait_nxt = maxc(step(pbr_wait_r), span_r[s][T_PBR2PBR]);
-        pb_end_nxt   = maxc(step(pb_end_r), span_r[s][T_RFCPB]);
-      end
-      if (slot_refab[s]) begin
-        any_wait_nxt = maxc(step(any_wait_r), span_r[s][T_RFCAB]);
-      end
-      if (slot_pdx[s]) begin
-        any_wait_nxt = maxc(step(any_wait_r), span_r[s][T_XP]);
-        pwr_nxt      = PWR_ACTIVE;
-      end
-      if (slot_srx[s]) begin
-        any_wait_nxt = maxc(step(any_wait_r), span_r[s][T_XSR]);
-        pwr_nxt      = PWR_ACTIVE;
-      end
-      if (slot_mrw[s]) begin
-        any_wait_nxt = maxc(step(any_wait_r), span_r[s][T_MRW]);
-      end
-      if (slot_pde[s]) begin
-        pwr_wait_nxt = maxc(step(pwr_wait_r), span_r[s][T_CKE]);
-        pwr_nxt      = PWR_DOWN;
-      end
-      if (slot_sre[s]) begin
-        pwr_wait_nxt = maxc(step(pwr_wait_r), span_r[s][T_SR]);
-        pwr_nxt      = PWR_SELF;
-      end
-      if (slot_reset[s]) begin
-        pwr_nxt = PWR_ACTIVE;
-      end
-    end
-  end
-
-  // Four-activate window, oldest first. Last cycle's activates are shifted in
-  // here from their registered slots, so the grant only reaches two flops.
-  always_comb begin
-    faw_now = faw_step_r;
-    if (faw_act_r[0] && faw_act_r[1]) begin
-      faw_now[0] = faw_step_r[2];
-      faw_now[1] = faw_step_r[3];
-      faw_now[2] = span_r[0][T_FAW];
-      faw_now[3] = span_r[1][T_FAW];
-    end else if (faw_act_r[0] || faw_act_r[1]) begin
-      for (int i = 0; i < FAW_ACTS - 1; i++) begin
-        faw_now[i] = faw_step_r[i+1];
-      end
-      faw_now[FAW_ACTS-1] = faw_act_r[1] ? span_r[1][T_FAW] : span_r[0][T_FAW];
-    end
-  end
-
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       act_wait_r <= '0;
@@ -428,14 +329,6 @@ module evn_cmdarb_timers
       rd_limit_r <= '0;
       wr_wait_r  <= '0;
       wr_limit_r <= '0;
-      rrd_wait_r <= '0;
-      pbr_wait_r <= '0;
-      pb_end_r   <= '0;
-      any_wait_r <= '0;
-      pwr_wait_r <= '0;
-      pwr_r      <= PWR_ACTIVE;
-      faw_step_r <= '0;
-      faw_act_r  <= '0;
     end else begin
       for (int b = 0; b < NUM_BANKS; b++) begin
         act_wait_r[b] <= step(act_now[b]);
@@ -449,16 +342,6 @@ module evn_cmdarb_timers
       end
       rd_limit_r <= rd_limit_nxt;
       wr_limit_r <= wr_limit_nxt;
-      rrd_wait_r <= rrd_wait_nxt;
-      pbr_wait_r <= pbr_wait_nxt;
-      pb_end_r   <= pb_end_nxt;
-      any_wait_r <= any_wait_nxt;
-      pwr_wait_r <= pwr_wait_nxt;
-      pwr_r      <= pwr_nxt;
-      for (int i = 0; i < FAW_ACTS; i++) begin
-        faw_step_r[i] <= step(faw_now[i]);
-      end
-      faw_act_r <= slot_activate;
     end
   end
 
@@ -529,14 +412,39 @@ module evn_cmdarb_timers
   logic [      NUM_BANKS-1:0][             1:0]      pre_reach;
   logic [NUM_BANK_GROUPS-1:0][             1:0]      rd_reach;
   logic [NUM_BANK_GROUPS-1:0][             1:0]      wr_reach;
+
+  // Rank timers
   logic [                1:0]                        rrd_reach;
   logic [                1:0]                        pbr_reach;
   logic [                1:0]                        pb_end_reach;
   logic [                1:0]                        any_reach;
   logic [                1:0]                        pwr_reach;
-  logic [       FAW_ACTS-1:0][             1:0]      faw_slot;
   logic [                1:0]                        faw_reach;
   logic                                              faw_pair_reach;
+  logic                                              rank_active;
+  logic                                              rank_down;
+  logic                                              rank_self;
+
+  evn_cmdarb_rank #(
+      .CNT_W    (CNT_W),
+      .CMD_KINDS(CMD_KINDS)
+  ) u_rank (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_span          (span_r),
+      .i_span_ok       (span_ok),
+      .i_issue_kind    (i_issue_kind),
+      .o_rrd_reach     (rrd_reach),
+      .o_pbr_reach     (pbr_reach),
+      .o_pb_end_reach  (pb_end_reach),
+      .o_any_reach     (any_reach),
+      .o_pwr_reach     (pwr_reach),
+      .o_faw_reach     (faw_reach),
+      .o_faw_pair_reach(faw_pair_reach),
+      .o_active        (rank_active),
+      .o_down          (rank_down),
+      .o_self          (rank_self)
+  );
 
   always_comb begin
     for (int s = 0; s < 2; s++) begin
@@ -604,55 +512,6 @@ module evn_cmdarb_timers
         end
       end
     end
-
-    // Rank
-    rrd_reach    = stepped_reach(rrd_wait_r);
-    pbr_reach    = stepped_reach(pbr_wait_r);
-    pb_end_reach = stepped_reach(pb_end_r);
-    any_reach    = stepped_reach(any_wait_r);
-    pwr_reach    = stepped_reach(pwr_wait_r);
-    for (int s = 0; s < 2; s++) begin
-      if (slot_activate[s]) begin
-        rrd_reach &= span_ok[s][T_RRD];
-      end
-      if (slot_refpb[s]) begin
-        pbr_reach &= span_ok[s][T_PBR2PBR];
-        pb_end_reach &= span_ok[s][T_RFCPB];
-      end
-      if (slot_refab[s]) begin
-        any_reach &= span_ok[s][T_RFCAB];
-      end
-      if (slot_pdx[s]) begin
-        any_reach &= span_ok[s][T_XP];
-      end
-      if (slot_srx[s]) begin
-        any_reach &= span_ok[s][T_XSR];
-      end
-      if (slot_mrw[s]) begin
-        any_reach &= span_ok[s][T_MRW];
-      end
-      if (slot_pde[s]) begin
-        pwr_reach &= span_ok[s][T_CKE];
-      end
-      if (slot_sre[s]) begin
-        pwr_reach &= span_ok[s][T_SR];
-      end
-    end
-
-    // Four-activate window after this cycle's activates
-    for (int i = 0; i < FAW_ACTS; i++) begin
-      faw_slot[i] = stepped_reach(faw_now[i]);
-    end
-    if (slot_activate[0] && slot_activate[1]) begin
-      faw_reach      = faw_slot[2];
-      faw_pair_reach = faw_slot[3][1];
-    end else if (slot_activate[0] || slot_activate[1]) begin
-      faw_reach      = faw_slot[1];
-      faw_pair_reach = faw_slot[2][1];
-    end else begin
-      faw_reach      = faw_slot[0];
-      faw_pair_reach = faw_slot[1][1];
-    end
   end
 
   logic [1:0][NUM_BANKS-1:0] legal_act_nxt;
@@ -674,7 +533,7 @@ module evn_cmdarb_timers
       logic activate;
       logic all_closed;
       logic all_pre;
-      common   = (pwr_nxt == PWR_ACTIVE) && any_reach[s];
+      common   = rank_active && any_reach[s];
       activate = rrd_reach[s] && faw_reach[s];
       all_closed = 1'b1;
       all_pre    = 1'b1;
@@ -694,8 +553,8 @@ module evn_cmdarb_timers
       legal_refab_nxt[s] = common && all_closed;
       legal_sre_nxt[s]   = common && all_closed && pb_end_reach[s];
       legal_pde_nxt[s]   = common && pb_end_reach[s];
-      legal_pdx_nxt[s]   = (pwr_nxt == PWR_DOWN) && pwr_reach[s];
-      legal_srx_nxt[s]   = (pwr_nxt == PWR_SELF) && pwr_reach[s];
+      legal_pdx_nxt[s]   = rank_down && pwr_reach[s];
+      legal_srx_nxt[s]   = rank_self && pwr_reach[s];
     end
 
     // A second activate in slot 1 behind one in slot 0

@@ -38,7 +38,6 @@ module evn_refresh
   localparam int BA_USED_W = (BANK_IDX_W > BG_W) ? BANK_IDX_W - BG_W : 1;
   localparam int BANK_FULL_W = BG_W + BA_USED_W;
   localparam int LEVEL_W = OWED_W + 2;
-  localparam int IDLE_W = 16;
   localparam int COUNT_W = BANK_IDX_W + 1;
   localparam int SETTLE = 2;
   localparam int FORCE_BOUND = 512;
@@ -183,24 +182,16 @@ module evn_refresh
   // ==========================================================================
   level_t                 force_level;
   level_t                 floor_level;
-  level_t                 exit_level;
-  level_t                 enter_level;
   logic   [NUM_BANKS-1:0] forced_r;
   logic   [NUM_BANKS-1:0] due_r;
   logic   [NUM_BANKS-1:0] pull_r;
-  logic   [NUM_BANKS-1:0] high_r;
   logic                   accrue_r;
   logic                   fallback_r;
-  logic                   power_ok_r;
-  logic                   self_ok_r;
-  logic                   power_exit_r;
   logic   [  COUNT_W-1:0] forced_count;
 
   assign force_level = (i_cfg.postpone_limit == '0) ? level_t'(1)
                        : level_t'({1'b0, i_cfg.postpone_limit});
   assign floor_level = -level_t'({1'b0, i_cfg.pullin_limit});
-  assign exit_level = level_t'({1'b0, i_cfg.postpone_limit}) - level_t'(1);
-  assign enter_level = level_t'({1'b0, i_cfg.postpone_limit}) - level_t'(2);
 
   always_comb begin
     forced_count = '0;
@@ -211,86 +202,61 @@ module evn_refresh
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      forced_r     <= '0;
-      due_r        <= '0;
-      pull_r       <= '0;
-      high_r       <= '0;
-      accrue_r     <= 1'b0;
-      fallback_r   <= 1'b0;
-      power_ok_r   <= 1'b0;
-      self_ok_r    <= 1'b0;
-      power_exit_r <= 1'b0;
+      forced_r   <= '0;
+      due_r      <= '0;
+      pull_r     <= '0;
+      accrue_r   <= 1'b0;
+      fallback_r <= 1'b0;
     end else begin
-      logic all_low;
-      logic self_low;
-      logic any_high;
-      all_low  = 1'b1;
-      self_low = 1'b1;
-      any_high = 1'b0;
       for (int b = 0; b < NUM_BANKS; b++) begin
-        logic at_entry;
-        logic over_entry;
-        at_entry   = level_t'(owed[b]) >= enter_level;
-        over_entry = level_t'(owed[b]) > enter_level;
         forced_r[b] <= run && (level_t'(owed[b]) >= force_level);
         due_r[b]    <= run && (level_t'(owed[b]) >= level_t'(1));
         pull_r[b]   <= run && (level_t'(owed[b]) > floor_level);
-        high_r[b]   <= run && (behind[b] ? at_entry : over_entry);
-        all_low  = all_low && !over_entry;
-        self_low = self_low && !(behind[b] ? at_entry : over_entry);
-        any_high = any_high || (level_t'(owed[b]) >= exit_level);
       end
-      fallback_r   <= run && (mode_all ? (forced_count != '0)
-                                       : (32'(forced_count) > 32'(i_cfg.fallback_threshold)));
-      power_ok_r <= run && all_low && (forced_count == '0);
-      self_ok_r <= run && self_low && (forced_count == '0);
-      power_exit_r <= any_high;
+      fallback_r <= run && (mode_all ? (forced_count != '0)
+                                     : (32'(forced_count) > 32'(i_cfg.fallback_threshold)));
       accrue_r <= |accrue;
     end
   end
 
   // ==========================================================================
-  // Idle time and self-refresh request
+  // Power-state conditions
   // ==========================================================================
-  logic [IDLE_W-1:0] idle_r;
-  logic              self_req;
-  logic              self_req_r;
-  logic              request_r;
-  logic              self_reach;
-  logic              self_go_r;
-  logic              work;
+  logic [NUM_BANKS-1:0] high;
+  logic                 self_ok;
+  logic                 power_exit;
+  logic                 self_req;
+  logic                 request;
+  logic                 self_go;
+  logic                 want_down;
+  logic                 work;
 
   assign work = (|i_rd_pending) || (|i_wr_pending) || i_drain;
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      idle_r <= '0;
-    end else if (work || !run) begin
-      idle_r <= '0;
-    end else if (idle_r != '1) begin
-      idle_r <= idle_r + IDLE_W'(1);
-    end
-  end
-
-  // Entry needs every bank at or below the postpone limit less two, and a
-  // bank behind its accrual one lower, which the pull-in floor rules out when
-  // the two limits add up to less than two, or three in per-bank modes. Such
-  // a request is not served, so it must not hold refreshes back.
-  assign self_req = i_cfg.sr_request || ((i_cfg.sr_idle != '0) && (idle_r >= i_cfg.sr_idle));
-  assign self_reach = ({1'b0, i_cfg.postpone_limit} + {1'b0, i_cfg.pullin_limit})
-                      >= (mode_all ? (LIMIT_W + 1)'(2) : (LIMIT_W + 1)'(3));
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      self_req_r <= 1'b0;
-      request_r  <= 1'b0;
-      self_go_r  <= 1'b0;
-    end else begin
-      self_req_r <= self_req;
-      request_r  <= i_cfg.sr_request;
-      self_go_r  <= self_req && self_reach;
-    end
-  end
+  evn_refresh_power #(
+      .NUM_BANKS(NUM_BANKS)
+  ) u_power (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_postpone   (i_cfg.postpone_limit),
+      .i_pullin     (i_cfg.pullin_limit),
+      .i_pd_idle    (i_cfg.pd_idle),
+      .i_sr_idle    (i_cfg.sr_idle),
+      .i_sr_request (i_cfg.sr_request),
+      .i_run        (run),
+      .i_mode_all   (mode_all),
+      .i_work       (work),
+      .i_forced_none(forced_count == '0),
+      .i_owed       (owed),
+      .i_behind     (behind),
+      .o_high       (high),
+      .o_self_ok    (self_ok),
+      .o_power_exit (power_exit),
+      .o_self_req   (self_req),
+      .o_request    (request),
+      .o_self_go    (self_go),
+      .o_want_down  (want_down)
+  );
 
   // ==========================================================================
   // Bank pick, registered
@@ -314,7 +280,7 @@ module evn_refresh
     logic [NUM_BANKS-1:0] pull_free;
     due_free = due_r & ~i_rd_pending & ~(i_drain ? i_wr_pending : '0);
     pull_free = pull_r & ~i_rd_pending & ~i_wr_pending & ((i_cfg.pullin_limit != '0) ? '1 : '0);
-    candidate = self_go_r ? high_r : (due_free | pull_free);
+    candidate = self_go ? high : (due_free | pull_free);
     forced_candidate = forced_r;
   end
 
@@ -370,7 +336,6 @@ module evn_refresh
   logic                        catch_r;
   logic                        start_forced;
   logic                        want_self;
-  logic                        want_down;
   logic                        abort;
   logic                        any_forced;
   logic                        any_due;
@@ -383,8 +348,7 @@ module evn_refresh
   assign all_pull = &pull_r;
   assign any_open = |open_r;
   assign any_busy = |i_bank_busy;
-  assign want_self = self_ok_r && self_go_r;
-  assign want_down = power_ok_r && !self_go_r && (i_cfg.pd_idle != '0) && (idle_r >= i_cfg.pd_idle);
+  assign want_self = self_ok && self_go;
 
   // A sequence that was not forced gives way to new work until its PRE or
   // PREAB has gone out, and also to any bank that has become forced. It gives
@@ -397,17 +361,17 @@ module evn_refresh
       unique case (kind_r)
         KIND_DUE:  abort = all_r ? (|i_rd_pending) : i_rd_pending[target_r];
         KIND_PULL: abort = all_r ? work : (i_rd_pending[target_r] || i_wr_pending[target_r]);
-        KIND_PREP: abort = !self_go_r || (any_forced && !all_r && !forced_r[target_r]);
+        KIND_PREP: abort = !self_go || (any_forced && !all_r && !forced_r[target_r]);
         default:   abort = 1'b0;
       endcase
       if (kind_r inside {KIND_DUE, KIND_PULL} && any_forced) begin
         abort = 1'b1;
       end
     end
-    if (kind_r inside {KIND_DUE, KIND_PULL, KIND_ROUND} && self_go_r) begin
+    if (kind_r inside {KIND_DUE, KIND_PULL, KIND_ROUND} && self_go) begin
       abort = 1'b1;
     end
-    if (kind_r == KIND_SELF && (!want_self || (work && !request_r))) begin
+    if (kind_r == KIND_SELF && (!want_self || (work && !request))) begin
       abort = 1'b1;
     end
   end
@@ -443,16 +407,16 @@ module evn_refresh
           all_nxt      = 1'b0;
           target_nxt   = forced_pick_r;
           start_forced = 1'b1;
-        end else if (self_go_r) begin
+        end else if (self_go) begin
           // Self-refresh first: only banks above the entry level are paid.
           // A forced bank waits here one cycle for its registered pick.
           if (any_forced) begin
             state_nxt = REF_IDLE;
-          end else if (mode_all && (|high_r)) begin
+          end else if (mode_all && (|high)) begin
             state_nxt = REF_CLOSE;
             kind_nxt  = KIND_PREP;
             all_nxt   = 1'b1;
-          end else if (!mode_all && pick_valid_r && high_r[pick_r]) begin
+          end else if (!mode_all && pick_valid_r && high[pick_r]) begin
             state_nxt  = REF_CLOSE;
             kind_nxt   = KIND_PREP;
             all_nxt    = 1'b0;
@@ -604,8 +568,8 @@ module evn_refresh
   logic pd_exit;
   logic sr_exit;
 
-  assign pd_exit = work || power_exit_r || self_go_r || !run;
-  assign sr_exit = !self_req_r;
+  assign pd_exit = work || power_exit || self_go || !run;
+  assign sr_exit = !self_req;
 
   logic [BANK_FULL_W-1:0] target_full;
 
@@ -637,7 +601,7 @@ module evn_refresh
           // ledger is held from the next cycle on and must stay at the
           // entry level.
           o_ref.cmd   = CMD_SRE;
-          o_ref_valid = !any_open && self_ok_r && !accrue_r && !(|accrue);
+          o_ref_valid = !any_open && self_ok && !accrue_r && !(|accrue);
         end else if (all_r) begin
           o_ref.cmd   = CMD_REFAB;
           o_ref_valid = i_rdy_refab;
@@ -795,10 +759,15 @@ module evn_refresh
     level_expected_r |-> owed == {NUM_BANKS{owed[0]}});
 
   // power states against the ledger as it stands
-  logic                 over_entry_now;
-  logic [NUM_BANKS-1:0] self_over_now;
-  logic                 high_now;
-  logic                 forced_now;
+  level_t                 exit_level;
+  level_t                 enter_level;
+  logic                   over_entry_now;
+  logic   [NUM_BANKS-1:0] self_over_now;
+  logic                   high_now;
+  logic                   forced_now;
+
+  assign exit_level  = level_t'({1'b0, i_cfg.postpone_limit}) - level_t'(1);
+  assign enter_level = level_t'({1'b0, i_cfg.postpone_limit}) - level_t'(2);
 
   always_comb begin
     over_entry_now = 1'b0;
@@ -832,7 +801,7 @@ module evn_refresh
   // power-down exit offered on work and on a self-refresh request
   a_pdx_work :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    state_r == REF_PD && (work || self_go_r) |-> o_ref_valid && o_ref.cmd == CMD_PDX);
+    state_r == REF_PD && (work || self_go) |-> o_ref_valid && o_ref.cmd == CMD_PDX);
 
   // the ledger is held only in self-refresh
   a_pd_accrue :
@@ -843,7 +812,7 @@ module evn_refresh
   a_self_first :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     state_r == REF_IDLE && state_nxt == REF_CLOSE
-    && kind_nxt inside {KIND_DUE, KIND_PULL, KIND_ROUND} |-> !self_go_r);
+    && kind_nxt inside {KIND_DUE, KIND_PULL, KIND_ROUND} |-> !self_go);
 
   // the exit refresh comes before every other refresh and power command
   a_exit_first :
