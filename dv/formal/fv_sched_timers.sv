@@ -234,7 +234,7 @@ module fv_sched_timers
     spans_ok &= u_timers.trp_r == CNT_W'(TRP) && (u_timers.trp_prev_r == CNT_W'(TRP) || !warm_r[1]);
     spans_ok &= u_timers.rrd_short_r == (TRRD <= 1);
 
-    counts_ok = u_timers.pwr_r == 2'd0;
+    counts_ok = u_timers.u_rank.pwr_r == 2'd0;
     for (int s = 0; s < 2; s++) begin
       counts_ok &= 32'(u_timers.act_span[s]) <= ACT_MAX;
       counts_ok &= 32'(u_timers.col_span[s]) <= TRCD;
@@ -251,13 +251,13 @@ module fv_sched_timers
       counts_ok &= 32'(u_timers.wr_wait_r[g]) <= COL_MAX;
       counts_ok &= 32'(u_timers.wr_limit_r[g]) <= COL_MAX;
     end
-    counts_ok &= 32'(u_timers.rrd_wait_r) <= TRRD;
-    counts_ok &= 32'(u_timers.pbr_wait_r) <= TPBR2PBR;
-    counts_ok &= 32'(u_timers.pb_end_r) <= TRFCPB;
-    counts_ok &= 32'(u_timers.any_wait_r) <= TRFCAB;
-    counts_ok &= u_timers.pwr_wait_r == '0;
+    counts_ok &= 32'(u_timers.u_rank.rrd_wait_r) <= TRRD;
+    counts_ok &= 32'(u_timers.u_rank.pbr_wait_r) <= TPBR2PBR;
+    counts_ok &= 32'(u_timers.u_rank.pb_end_r) <= TRFCPB;
+    counts_ok &= 32'(u_timers.u_rank.any_wait_r) <= TRFCAB;
+    counts_ok &= u_timers.u_rank.pwr_wait_r == '0;
     for (int i = 0; i < 4; i++) begin
-      counts_ok &= 32'(u_timers.faw_step_r[i]) <= TFAW;
+      counts_ok &= 32'(u_timers.u_rank.faw_step_r[i]) <= TFAW;
     end
   end
 
