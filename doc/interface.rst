@@ -731,13 +731,14 @@ fenced job waits on channel ``c``.
 Per-bank vectors are indexed by the flat bank number ``bg * (NUM_BANKS / 4)
 + ba``. The scheduler offers at most one column command (RD or WR) and one row
 command (ACT or PRE) per cycle. The refresh manager offers one command
-(PRE, PREAB, REFAB, REFPB, SRE, SRX, PDE or PDX) with a forced flag. The
-arbiter grants the offers that are legal in a slot of this cycle, in priority
-order forced refresh, column, row, other refresh, and places them in the two
-slots. Offers granted in one cycle are checked against each other as well as
-against the timers, so no column command is granted to a bank that is
-precharged or refreshed in the same cycle. A grant means the command is issued
-in this cycle.
+(PRE, PREAB, REFAB, REFPB, SRE, SRX, PDE or PDX) with a forced flag, and
+its bank also as a one-hot select (``ref_bank``). The arbiter grants the
+offers that are legal in a slot of this cycle, in priority order forced
+refresh, column, row, other refresh, and places them in the two slots.
+Offers granted in one cycle are checked against each other as well as against
+the timers, so no column command is granted to a bank that is precharged or
+refreshed in the same cycle. A grant means the command is issued in this
+cycle.
 
 The arbiter's ready bits (``rdy_act``, ``rdy_pre``, ``rdy_rd``, ``rdy_wr``,
 ``rdy_refpb`` per bank and ``rdy_refab``) are registered and include every

@@ -23,6 +23,7 @@ module evn_cmdarb
     output logic                           o_row_grant,
     input  logic                           i_ref_valid,
     input  phy_cmd_t                       i_ref,
+    input  logic          [ NUM_BANKS-1:0] i_ref_bank,
     input  logic                           i_ref_forced,
     output logic                           o_ref_grant,
     output logic          [ NUM_BANKS-1:0] o_rdy_act,
@@ -219,16 +220,32 @@ module evn_cmdarb
 
       // Refresh offer
       unique case (i_ref.cmd)
-        CMD_PRE:   offer_legal[OFFER_REF][s] = legal_pre[s][offer_bank[OFFER_REF]];
+        CMD_PRE:   offer_legal[OFFER_REF][s] = |(legal_pre[s] & i_ref_bank);
         CMD_PREAB: offer_legal[OFFER_REF][s] = legal_preab[s];
         CMD_REFAB: offer_legal[OFFER_REF][s] = legal_refab[s];
-        CMD_REFPB: offer_legal[OFFER_REF][s] = legal_refpb[s][offer_bank[OFFER_REF]];
+        CMD_REFPB: offer_legal[OFFER_REF][s] = |(legal_refpb[s] & i_ref_bank);
         CMD_SRE:   offer_legal[OFFER_REF][s] = legal_sre[s];
         CMD_SRX:   offer_legal[OFFER_REF][s] = legal_srx[s];
         CMD_PDE:   offer_legal[OFFER_REF][s] = legal_pde[s];
         CMD_PDX:   offer_legal[OFFER_REF][s] = legal_pdx[s];
         default:   offer_legal[OFFER_REF][s] = 1'b0;
       endcase
+    end
+  end
+
+  // Each offer's command, bank and bank group are decoded ahead of the grant,
+  // and the grant only steers the decoded selects to the timers. The refresh
+  // manager sends its bank one-hot from a register of its own. This keeps
+  // the field compares off the path from the offers to the legality flops.
+  logic [OFFERS-1:0][      CMD_KINDS-1:0] offer_kind;
+  logic [OFFERS-1:0][      NUM_BANKS-1:0] offer_bank_hit;
+  logic [OFFERS-1:0][NUM_BANK_GROUPS-1:0] offer_group_hit;
+
+  always_comb begin
+    for (int k = 0; k < OFFERS; k++) begin
+      offer_kind[k]      = CMD_KINDS'(1) << offer[k].cmd;
+      offer_bank_hit[k]  = (k == OFFER_REF) ? i_ref_bank : NUM_BANKS'(1) << offer_bank[k];
+      offer_group_hit[k] = NUM_BANK_GROUPS'(1) << offer[k].bg;
     end
   end
 
@@ -245,7 +262,7 @@ module evn_cmdarb
     for (int a = 0; a < OFFERS; a++) begin
       for (int b = 0; b < OFFERS; b++) begin
         pair_ok[a][b] = (a != b) && !offer_solo[a] && !offer_solo[b]
-                        && (offer_bank[a] != offer_bank[b])
+                        && ((offer_bank_hit[a] & offer_bank_hit[b]) == '0)
                         && (!(offer_activate[a] && offer_activate[b]) || act_pair);
       end
     end
@@ -322,21 +339,6 @@ module evn_cmdarb
     if (init_valid) begin
       o_issue_valid[0] = 1'b1;
       o_issue[0]       = init_cmd;
-    end
-  end
-
-  // Each offer's command, bank and bank group are decoded ahead of the grant,
-  // and the grant only steers the decoded selects to the timers. This keeps
-  // the field compares off the path from the offers to the legality flops.
-  logic [OFFERS-1:0][      CMD_KINDS-1:0] offer_kind;
-  logic [OFFERS-1:0][      NUM_BANKS-1:0] offer_bank_hit;
-  logic [OFFERS-1:0][NUM_BANK_GROUPS-1:0] offer_group_hit;
-
-  always_comb begin
-    for (int k = 0; k < OFFERS; k++) begin
-      offer_kind[k]      = CMD_KINDS'(1) << offer[k].cmd;
-      offer_bank_hit[k]  = NUM_BANKS'(1) << offer_bank[k];
-      offer_group_hit[k] = NUM_BANK_GROUPS'(1) << offer[k].bg;
     end
   end
 
@@ -445,6 +447,12 @@ module evn_cmdarb
   a_col_open :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_col_grant |-> bank_open[offer_bank[OFFER_COL]]);
+
+  // the refresh bank select matches the offer's fields
+  a_ref_bank :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_ref_valid && (i_ref.cmd inside {CMD_PRE, CMD_REFPB})
+      |-> i_ref_bank == NUM_BANKS'(1) << offer_bank[OFFER_REF]);
 
   // a forced refresh that is legal in slot 0 goes out at once
   a_forced_first :

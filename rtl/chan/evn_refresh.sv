@@ -22,6 +22,7 @@ module evn_refresh
     input  logic                                 i_rdy_refab,
     output logic                                 o_ref_valid,
     output phy_cmd_t                             o_ref,
+    output logic     [NUM_BANKS-1:0]             o_ref_bank,
     output logic                                 o_ref_forced,
     input  logic                                 i_ref_grant,
     output logic     [NUM_BANKS-1:0]             o_act_block,
@@ -78,7 +79,6 @@ module evn_refresh
     logic [BANK_IDX_W-1:0] bank;
     bank       = '0;
     open_nxt   = open_r;
-    paid       = '0;
     self_enter = 1'b0;
     self_exit  = 1'b0;
     for (int s = 0; s < 2; s++) begin
@@ -93,8 +93,6 @@ module evn_refresh
             end
           end
           CMD_PREAB, CMD_RESET: open_nxt = '0;
-          CMD_REFPB: paid[bank] = 1'b1;
-          CMD_REFAB: paid = '1;
           CMD_SRE: self_enter = 1'b1;
           CMD_SRX: self_exit = 1'b1;
           default: begin
@@ -165,7 +163,6 @@ module evn_refresh
   logic exit_owed_r;
   logic refab_issued;
 
-  assign refab_issued = (paid == '1);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || !run) begin
@@ -327,6 +324,11 @@ module evn_refresh
   logic                        all_nxt;
   logic       [BANK_IDX_W-1:0] target_r;
   logic       [BANK_IDX_W-1:0] target_nxt;
+  logic       [ NUM_BANKS-1:0] target_hot_r;
+  logic       [ NUM_BANKS-1:0] target_hot_nxt;
+  logic       [ NUM_BANKS-1:0] ref_bank_r;
+  logic       [ NUM_BANKS-1:0] seq_mask_r;
+  logic       [ NUM_BANKS-1:0] seq_mask_nxt;
   logic                        closing_r;
   logic                        closing_nxt;
   logic       [           1:0] settle_r;
@@ -359,9 +361,9 @@ module evn_refresh
     abort = 1'b0;
     if (!closing_r) begin
       unique case (kind_r)
-        KIND_DUE:  abort = all_r ? (|i_rd_pending) : i_rd_pending[target_r];
-        KIND_PULL: abort = all_r ? work : (i_rd_pending[target_r] || i_wr_pending[target_r]);
-        KIND_PREP: abort = !self_go || (any_forced && !all_r && !forced_r[target_r]);
+        KIND_DUE:  abort = all_r ? (|i_rd_pending) : |(i_rd_pending & target_hot_r);
+        KIND_PULL: abort = all_r ? work : |((i_rd_pending | i_wr_pending) & target_hot_r);
+        KIND_PREP: abort = !self_go || (any_forced && !all_r && !(|(forced_r & target_hot_r)));
         default:   abort = 1'b0;
       endcase
       if (kind_r inside {KIND_DUE, KIND_PULL} && any_forced) begin
@@ -463,7 +465,7 @@ module evn_refresh
             closing_nxt = 1'b1;
           end
         end else begin
-          if (!open_r[target_r]) begin
+          if (!(|(open_r & target_hot_r))) begin
             state_nxt = REF_ISSUE;
           end else if (i_ref_grant) begin
             state_nxt   = REF_ISSUE;
@@ -486,7 +488,7 @@ module evn_refresh
               round_nxt = round_r + BANK_IDX_W'(1);
             end
           end
-        end else if (all_r ? any_open : open_r[target_r]) begin
+        end else if (all_r ? any_open : |(open_r & target_hot_r)) begin
           // An activate that was already under way when the block went up
           // reopened a bank, so it is closed again.
           state_nxt = REF_CLOSE;
@@ -544,21 +546,27 @@ module evn_refresh
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      state_r   <= REF_IDLE;
-      kind_r    <= KIND_DUE;
-      all_r     <= 1'b0;
-      target_r  <= '0;
-      closing_r <= 1'b0;
-      settle_r  <= '0;
-      round_r   <= '0;
+      state_r      <= REF_IDLE;
+      kind_r       <= KIND_DUE;
+      all_r        <= 1'b0;
+      target_r     <= '0;
+      target_hot_r <= NUM_BANKS'(1);
+      ref_bank_r   <= NUM_BANKS'(1);
+      seq_mask_r   <= '0;
+      closing_r    <= 1'b0;
+      settle_r     <= '0;
+      round_r      <= '0;
     end else begin
-      state_r   <= state_nxt;
-      kind_r    <= kind_nxt;
-      all_r     <= all_nxt;
-      target_r  <= target_nxt;
-      closing_r <= closing_nxt;
-      settle_r  <= settle_nxt;
-      round_r   <= round_nxt;
+      state_r      <= state_nxt;
+      kind_r       <= kind_nxt;
+      all_r        <= all_nxt;
+      target_r     <= target_nxt;
+      target_hot_r <= target_hot_nxt;
+      ref_bank_r   <= target_hot_nxt;
+      seq_mask_r   <= seq_mask_nxt;
+      closing_r    <= closing_nxt;
+      settle_r     <= settle_nxt;
+      round_r      <= round_nxt;
     end
   end
 
@@ -590,7 +598,7 @@ module evn_refresh
           o_ref_valid = any_open && !any_busy;
         end else begin
           o_ref.cmd   = CMD_PRE;
-          o_ref_valid = open_r[target_r] && !i_bank_busy[target_r];
+          o_ref_valid = |(open_r & ~i_bank_busy & target_hot_r);
         end
       end
       REF_ISSUE: begin
@@ -607,7 +615,7 @@ module evn_refresh
           o_ref_valid = i_rdy_refab;
         end else begin
           o_ref.cmd   = CMD_REFPB;
-          o_ref_valid = i_rdy_refpb[target_r] && !open_r[target_r];
+          o_ref_valid = |(i_rdy_refpb & ~open_r & target_hot_r);
         end
       end
       REF_PD_ENTR: begin
@@ -636,24 +644,35 @@ module evn_refresh
   assign o_ref_forced = (state_r inside {REF_CLOSE, REF_ISSUE})
                         && ((kind_r == KIND_FORCED) || any_forced);
 
+  // The ledger is paid from this grant rather than from the issue broadcast,
+  // so that the bank reaches it from a register and not through the
+  // arbiter's slot select. Refresh commands of the init table are not paid.
+  logic refresh_offer;
+
+  assign refresh_offer = (state_r == REF_ISSUE) && (kind_r != KIND_SELF);
+  assign refab_issued  = i_ref_grant && refresh_offer && all_r;
+  assign paid          = refab_issued ? '1 : ((i_ref_grant && refresh_offer) ? target_hot_r : '0);
+
   // ==========================================================================
   // Activate block and force
   // ==========================================================================
+  // The bank of a sequence has one register for each user: target_r for the
+  // offer's fields, ref_bank_r for the arbiter's legality, target_hot_r for
+  // the manager itself and seq_mask_r for the scheduler. A single register
+  // drove about 125 loads and missed the clock.
   logic [NUM_BANKS-1:0] seq_mask;
-  logic                 seq_active;
-
-  assign seq_active = state_r inside {REF_CLOSE, REF_ISSUE};
 
   always_comb begin
-    seq_mask = '0;
-    if (seq_active) begin
-      if (all_r) begin
-        seq_mask = '1;
-      end else begin
-        seq_mask[target_r] = 1'b1;
-      end
+    target_hot_nxt = '0;
+    target_hot_nxt[target_nxt] = 1'b1;
+    seq_mask_nxt = '0;
+    if (state_nxt inside {REF_CLOSE, REF_ISSUE}) begin
+      seq_mask_nxt = all_nxt ? '1 : target_hot_nxt;
     end
   end
+
+  assign seq_mask = seq_mask_r;
+  assign o_ref_bank = ref_bank_r;
 
   // The exit block is raised in self-refresh already, so that no activate
   // can go out in the cycle after SRX.
@@ -733,6 +752,12 @@ module evn_refresh
   a_offer_state :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_ref_valid |-> state_r inside {REF_CLOSE, REF_ISSUE, REF_PD_ENTR, REF_PD, REF_SR});
+
+  // the copies of the sequence bank agree
+  a_bank_copies :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    target_hot_r == NUM_BANKS'(1) << target_r && ref_bank_r == target_hot_r
+      && seq_mask_r == ((state_r inside {REF_CLOSE, REF_ISSUE}) ? (all_r ? '1 : target_hot_r) : '0));
 
   // grants only answer offers
   a_grant_offer :

@@ -98,6 +98,7 @@ module evn_channel
   // ==========================================================================
   logic                                  ref_valid;
   phy_cmd_t                              ref_cmd;
+  logic     [ NUM_BANKS-1:0]             ref_bank;
   logic                                  ref_forced;
   logic                                  ref_grant;
   logic     [ NUM_BANKS-1:0]             act_block;
@@ -168,6 +169,7 @@ module evn_channel
       .i_rdy_refab   (rdy_refab),
       .o_ref_valid   (ref_valid),
       .o_ref         (ref_cmd),
+      .o_ref_bank    (ref_bank),
       .o_ref_forced  (ref_forced),
       .i_ref_grant   (ref_grant),
       .o_act_block   (act_block),
@@ -197,6 +199,7 @@ module evn_channel
       .o_row_grant   (row_grant),
       .i_ref_valid   (ref_valid),
       .i_ref         (ref_cmd),
+      .i_ref_bank    (ref_bank),
       .i_ref_forced  (ref_forced),
       .o_ref_grant   (ref_grant),
       .o_rdy_act     (rdy_act),
