@@ -564,7 +564,7 @@ run from there, so a wait of any length after the last MRW is refreshed as
 idle time after the sequence would be. In the waits of the entries that
 follow the last MRW the refresh manager issues PRE, PREAB, REFPB and REFAB
 under the rules of section 7.4. Power-down and self-refresh are not entered
-before STATUS.INIT_DONE. An entry whose delay has passed comes first: no
+before the channel has finished the sequence. An entry whose delay has passed comes first: no
 refresh command is issued while it is due, and it is issued only once
 floor((m + 2) / 2) engine cycles have passed since the last refresh command,
 where m is the largest of tRP, tRPab, tRRD, tFAW, tRFCab, tRFCpb and

@@ -84,8 +84,14 @@ No. Item                          Reason and state
                                   arbiter's all-bank legality (-124.1 ps) and the scheduler's bank
                                   controls (-47.1 ps). In the one-channel build it runs from the
                                   read capture's tag register through an unbuffered line-index
-                                  decode into the latency unit (-170.4 ps). These paths have had
-                                  no fix attempt.
+                                  decode into the latency unit (-170.4 ps). The refresh target
+                                  now has one register for each of these users. The channel alone,
+                                  built by the rule of ``make synth`` with SYNTH_TOP set to
+                                  evn_channel and the SDC's port delays on its ports, went
+                                  from -131.4 ps (a path from the refresh manager through the
+                                  target's 122-load bank decode into the scheduler) to +53.7 ps
+                                  with no failing endpoint. Both whole builds have not been run
+                                  again, and the read capture's path has had no fix attempt.
 7   Engine area                   The shipped build synthesizes to about 1.9 million cells and the
                                   one-channel build to about 1.12 million. The pooling
                                   accumulators and their drain buffer hold about 112,000 bits in
