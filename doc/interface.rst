@@ -564,10 +564,10 @@ run from there, so a wait of any length after the last MRW is refreshed as
 idle time after the sequence would be. In the waits of the entries that
 follow the last MRW the refresh manager issues PRE, PREAB, REFPB and REFAB
 under the rules of section 7.4. Power-down and self-refresh are not entered
-before the channel has finished the sequence. An entry whose delay has passed comes first: no
-refresh command is issued while it is due, and it is issued only once
-floor((m + 2) / 2) engine cycles have passed since the last refresh command,
-where m is the largest of tRP, tRPab, tRRD, tFAW, tRFCab, tRFCpb and
+before the channel has finished the sequence. An entry whose delay has passed
+comes first. No refresh command is issued while it is due, and it is issued
+no sooner than floor((m + 2) / 2) + 1 engine cycles after the last refresh
+command, where m is the largest of tRP, tRPab, tRRD, tFAW, tRFCab, tRFCpb and
 tpbR2pbR. Refresh can therefore lengthen the sequence. Refresh commands held
 in the table are not paid into the ledger. A table without an MRW starts the
 ledger when the sequence ends.
