@@ -60,12 +60,12 @@ module evn_refresh_power
       for (int b = 0; b < NUM_BANKS; b++) begin
         logic at_entry;
         logic over_entry;
-        at_entry   = level_t'(i_owed[b]) >= enter_level;
-        over_entry = level_t'(i_owed[b]) > enter_level;
+        at_entry   = level_t'($signed(i_owed[b])) >= enter_level;
+        over_entry = level_t'($signed(i_owed[b])) > enter_level;
         o_high[b] <= i_run && (i_behind[b] ? at_entry : over_entry);
         all_low  = all_low && !over_entry;
         self_low = self_low && !(i_behind[b] ? at_entry : over_entry);
-        any_high = any_high || (level_t'(i_owed[b]) >= exit_level);
+        any_high = any_high || (level_t'($signed(i_owed[b])) >= exit_level);
       end
       power_ok_r   <= i_run && all_low && i_forced_none;
       o_self_ok    <= i_run && self_low && i_forced_none;
