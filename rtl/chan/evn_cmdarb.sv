@@ -14,6 +14,7 @@ module evn_cmdarb
     input  logic          [  INIT_IDX_W:0] i_init_len,
     input  init_entry_t   [INIT_DEPTH-1:0] i_init_seq,
     output logic                           o_init_done,
+    output logic                           o_ref_run,
     input  logic                           i_col_valid,
     input  phy_cmd_t                       i_col,
     output logic                           o_col_grant,
@@ -22,6 +23,7 @@ module evn_cmdarb
     output logic                           o_row_grant,
     input  logic                           i_ref_valid,
     input  phy_cmd_t                       i_ref,
+    input  logic          [ NUM_BANKS-1:0] i_ref_bank,
     input  logic                           i_ref_forced,
     output logic                           o_ref_grant,
     output logic          [ NUM_BANKS-1:0] o_rdy_act,
@@ -103,10 +105,36 @@ module evn_cmdarb
   // ==========================================================================
   // Init sequence
   // ==========================================================================
-  logic     init_valid;
-  phy_cmd_t init_cmd;
-  logic     init_running;
-  logic     init_done;
+  logic                   init_valid;
+  phy_cmd_t               init_cmd;
+  logic                   init_running;
+  logic                   init_done;
+  logic                   init_ref_open;
+  logic                   init_ref_issued;
+  logic                   ref_allowed;
+
+  // Refresh in the rest of the init sequence waits out the longest timer
+  // that a refresh command starts before the next entry.
+  logic     [TIMER_W-1:0] hold_span;
+  logic     [TIMER_W-1:0] hold_r;
+
+  always_comb begin
+    hold_span = '0;
+    for (int p = 0; p < TIMING_COUNT; p++) begin
+      if (timing_e'(p) inside {T_RP, T_RPAB, T_RRD, T_FAW, T_RFCAB, T_RFCPB, T_PBR2PBR}
+          && i_timing[p][TIMER_W-1:0] > hold_span) begin
+        hold_span = i_timing[p][TIMER_W-1:0];
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      hold_r <= '0;
+    end else begin
+      hold_r <= TIMER_W'(({1'b0, hold_span} + (TIMER_W + 1)'(2)) >> 1);
+    end
+  end
 
   evn_cmdarb_init u_init (
       .i_clk        (i_clk),
@@ -114,13 +142,18 @@ module evn_cmdarb
       .i_start      (i_init_start),
       .i_len        (i_init_len),
       .i_seq        (i_init_seq),
+      .i_hold       (hold_r),
+      .i_ref_issued (init_ref_issued),
       .o_issue_valid(init_valid),
       .o_issue      (init_cmd),
       .o_running    (init_running),
+      .o_ref_run    (o_ref_run),
+      .o_ref_open   (init_ref_open),
       .o_done       (init_done)
   );
 
   assign o_init_done = init_done;
+  assign ref_allowed = init_done || init_ref_open;
 
   // ==========================================================================
   // Read capture
@@ -154,12 +187,14 @@ module evn_cmdarb
   logic     [OFFERS-1:0]                 offer_activate;
   logic     [OFFERS-1:0][           1:0] offer_legal;
 
-  assign offer[OFFER_COL]       = i_col;
-  assign offer[OFFER_ROW]       = i_row;
-  assign offer[OFFER_REF]       = i_ref;
+  assign offer[OFFER_COL] = i_col;
+  assign offer[OFFER_ROW] = i_row;
+  assign offer[OFFER_REF] = i_ref;
   assign offer_valid[OFFER_COL] = i_col_valid && init_done;
   assign offer_valid[OFFER_ROW] = i_row_valid && init_done;
-  assign offer_valid[OFFER_REF] = i_ref_valid && init_done;
+  assign offer_valid[OFFER_REF] = i_ref_valid
+                                  && (init_done || (init_ref_open
+                                      && (i_ref.cmd inside {CMD_PRE, CMD_PREAB, CMD_REFAB, CMD_REFPB})));
 
   always_comb begin
     for (int k = 0; k < OFFERS; k++) begin
@@ -185,16 +220,32 @@ module evn_cmdarb
 
       // Refresh offer
       unique case (i_ref.cmd)
-        CMD_PRE:   offer_legal[OFFER_REF][s] = legal_pre[s][offer_bank[OFFER_REF]];
+        CMD_PRE:   offer_legal[OFFER_REF][s] = |(legal_pre[s] & i_ref_bank);
         CMD_PREAB: offer_legal[OFFER_REF][s] = legal_preab[s];
         CMD_REFAB: offer_legal[OFFER_REF][s] = legal_refab[s];
-        CMD_REFPB: offer_legal[OFFER_REF][s] = legal_refpb[s][offer_bank[OFFER_REF]];
+        CMD_REFPB: offer_legal[OFFER_REF][s] = |(legal_refpb[s] & i_ref_bank);
         CMD_SRE:   offer_legal[OFFER_REF][s] = legal_sre[s];
         CMD_SRX:   offer_legal[OFFER_REF][s] = legal_srx[s];
         CMD_PDE:   offer_legal[OFFER_REF][s] = legal_pde[s];
         CMD_PDX:   offer_legal[OFFER_REF][s] = legal_pdx[s];
         default:   offer_legal[OFFER_REF][s] = 1'b0;
       endcase
+    end
+  end
+
+  // Each offer's command, bank and bank group are decoded ahead of the grant,
+  // and the grant only steers the decoded selects to the timers. The refresh
+  // manager sends its bank one-hot from a register of its own. This keeps
+  // the field compares off the path from the offers to the legality flops.
+  logic [OFFERS-1:0][      CMD_KINDS-1:0] offer_kind;
+  logic [OFFERS-1:0][      NUM_BANKS-1:0] offer_bank_hit;
+  logic [OFFERS-1:0][NUM_BANK_GROUPS-1:0] offer_group_hit;
+
+  always_comb begin
+    for (int k = 0; k < OFFERS; k++) begin
+      offer_kind[k]      = CMD_KINDS'(1) << offer[k].cmd;
+      offer_bank_hit[k]  = (k == OFFER_REF) ? i_ref_bank : NUM_BANKS'(1) << offer_bank[k];
+      offer_group_hit[k] = NUM_BANK_GROUPS'(1) << offer[k].bg;
     end
   end
 
@@ -211,7 +262,7 @@ module evn_cmdarb
     for (int a = 0; a < OFFERS; a++) begin
       for (int b = 0; b < OFFERS; b++) begin
         pair_ok[a][b] = (a != b) && !offer_solo[a] && !offer_solo[b]
-                        && (offer_bank[a] != offer_bank[b])
+                        && ((offer_bank_hit[a] & offer_bank_hit[b]) == '0)
                         && (!(offer_activate[a] && offer_activate[b]) || act_pair);
       end
     end
@@ -271,6 +322,7 @@ module evn_cmdarb
   assign o_row_grant = grant[OFFER_ROW];
   assign o_ref_grant = grant[OFFER_REF];
   assign rd_issue    = grant[OFFER_COL] && (i_col.cmd == CMD_RD);
+  assign init_ref_issued = grant[OFFER_REF] && !init_done;
 
   // ==========================================================================
   // Slots to the PHY
@@ -287,21 +339,6 @@ module evn_cmdarb
     if (init_valid) begin
       o_issue_valid[0] = 1'b1;
       o_issue[0]       = init_cmd;
-    end
-  end
-
-  // Each offer's command, bank and bank group are decoded ahead of the grant,
-  // and the grant only steers the decoded selects to the timers. This keeps
-  // the field compares off the path from the offers to the legality flops.
-  logic [OFFERS-1:0][      CMD_KINDS-1:0] offer_kind;
-  logic [OFFERS-1:0][      NUM_BANKS-1:0] offer_bank_hit;
-  logic [OFFERS-1:0][NUM_BANK_GROUPS-1:0] offer_group_hit;
-
-  always_comb begin
-    for (int k = 0; k < OFFERS; k++) begin
-      offer_kind[k]      = CMD_KINDS'(1) << offer[k].cmd;
-      offer_bank_hit[k]  = NUM_BANKS'(1) << offer_bank[k];
-      offer_group_hit[k] = NUM_BANK_GROUPS'(1) << offer[k].bg;
     end
   end
 
@@ -352,8 +389,8 @@ module evn_cmdarb
     o_rdy_pre   = init_done ? legal_pre[1] : '0;
     o_rdy_rd    = (init_done && rd_space) ? legal_rd[1] : '0;
     o_rdy_wr    = init_done ? legal_wr[1] : '0;
-    o_rdy_refpb = init_done ? legal_refpb[1] : '0;
-    o_rdy_refab = init_done && legal_refab[1];
+    o_rdy_refpb = ref_allowed ? legal_refpb[1] : '0;
+    o_rdy_refab = ref_allowed && legal_refab[1];
   end
 
   // ==========================================================================
@@ -368,7 +405,7 @@ module evn_cmdarb
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
       .i_timing     (i_timing),
-      .i_checked    (init_done),
+      .i_checked    (o_ref_run),
       .i_issue_valid(o_issue_valid),
       .i_issue      (o_issue),
       .o_violation  (timer_violation)
@@ -400,14 +437,22 @@ module evn_cmdarb
   // nothing but the init sequence before it is done
   a_init_first :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    !init_done |-> (grant == '0) && (o_rdy_act == '0) && !o_rdy_refab);
+    !init_done |-> !o_col_grant && !o_row_grant && (o_rdy_act == '0)
+      && (!o_ref_grant || init_ref_open));
   a_init_alone :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) init_running |-> (grant == '0));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    init_valid || (init_running && !init_ref_open) |-> (grant == '0));
 
   // column commands go to open banks
   a_col_open :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_col_grant |-> bank_open[offer_bank[OFFER_COL]]);
+
+  // the refresh bank select matches the offer's fields
+  a_ref_bank :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_ref_valid && (i_ref.cmd inside {CMD_PRE, CMD_REFPB})
+      |-> i_ref_bank == NUM_BANKS'(1) << offer_bank[OFFER_REF]);
 
   // a forced refresh that is legal in slot 0 goes out at once
   a_forced_first :
