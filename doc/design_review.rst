@@ -10,9 +10,11 @@ in it and worked only from the requirements and the plan. Each fault below was
 shown with a concrete failing case and the plan was changed to remove it. A
 second reading of the revised plan produced cases S1 to S4, each of which held
 for the plan. The later change to write drains and to the self-refresh exit
-was reviewed in the same way, which gave cases T1 to T12. The last column names the tests and model runs that cover each
-case. Tests are entries of ``make test``, Murphi runs are part of ``make
-model``, and the formal refresh proof is part of ``make formal``.
+was reviewed in the same way, which gave cases T1 to T12, and the later
+changes to the init sequence, the wait bound and the order of requests at the
+age limit gave cases U1 to U7. The last column names the tests and model runs
+that cover each case. Tests are entries of ``make test``, Murphi runs are part
+of ``make model``, and the formal refresh proof is part of ``make formal``.
 
 2. First review
 ===============
@@ -139,3 +141,77 @@ T11  Refresh disabled, and reset during tXSR or   held     No exit refresh is ow
 T12  Refreshes postponed during read bursts and   held     The exit REFAB falls inside tXSR, where no   perf_ratio_reads,
      taken during drains, and the 95% target.              activate can issue.                          perf_ratio_updates
 ==== ============================================ ======== ============================================ ==========================
+
+5. Review of the init, fallback and age-limit rules
+===================================================
+
+The changes to the init sequence (refresh from the last MRW), the per-bank
+wait bound (the fallback term f), the order of requests at age 65,535, the
+power-state terms of the wait bound and the drain hold count were reviewed
+against the reset timing table, with tREFI of 1,560 engine cycles, a per-bank
+accrual step of 97.5 cycles, tRFCab of 140 cycles and tXSR of 144. The fix
+column gives the change still to be made to the specification. The cases are
+listed below.
+
+==== ============================================ ======== ============================================ ==========================
+Case Failing case                                 Severity Fix                                          Covered by
+==== ============================================ ======== ============================================ ==========================
+U1   Two window writes to one burst of bank 0 row high     The order at age 65,535 applies only between none yet
+     5 and a later gather read of that row are             requests to different rows. Accesses to one
+     held by a self-refresh request until all              row keep acceptance order at every age.
+     three reach age 65,535, with an older write
+     to another row at the head of the write
+     queue. The rule for that age leaves their
+     order free, so the second write can issue
+     first. The read, behind both writes in its
+     bank, then returns the first write's data,
+     older than an accepted write.
+U2   A read accepted before a write to its row,   medium   As U1.                                       none yet
+     both at age 65,535 and each the oldest of
+     its queue. The rule for that age issues the
+     write first and the read returns the new
+     data, while section 7.2 keeps one row in
+     acceptance order and makes the write wait
+     for the read.
+U3   SCHED_AGE of 65,535 with refresh disabled.   medium   A request is past the cap once its age       none yet
+     An age that stops at 65,535 is never older            reaches SCHED_AGE, or the age stops above
+     than the cap, so no request ages. A read to           the largest SCHED_AGE.
+     row 1 of bank 0 behind a steady stream of
+     hits to the open row 2 of that bank waits
+     forever.
+U4   Per-bank mode, 16 banks, postpone 1, pull-in high     Open. REF_CTRL should state the settings     none yet
+     0, fallback threshold 0. Every accrual takes          that per-bank mode supports, at least P + Q
+     its bank to the postpone limit, and a bank            above floor(B / (tREFI / 2)) + 1 where the
+     accrues every 97.5 cycles while each REFAB            bound holds, with a test at the smallest.
+     holds the channel for 140. A bank is forced
+     as every REFAB ends, so fallbacks run back
+     to back and no ACT issues. The condition
+     stated for f fails (5 against 1), but the
+     settings are legal.
+U5   Per-bank mode with two self-refresh stays in medium   The power-state terms go inside the          none yet
+     a request's wait. The stated bound adds 2 *           expression for B, so n and f are taken over
+     293 to 7,361, giving 7,947 counted cycles,            the whole counted wait.
+     in which the ledger accrues six times,
+     against the five behind n = 21 and f = 6.
+     Solved with the power terms inside B, n = 22
+     and f = 7 give 8,173. In all-bank mode five
+     stays give 9,723 against 9,574.
+U6   The last MRW carries a delay of 65,535 tCK.  medium   State that an entry's delay follows its      none yet
+     Read as following its own command, that               command, and that refresh is issued in every
+     delay is not a wait of an entry that follows          wait from the last MRW on, that entry's own
+     the last MRW, so no refresh is issued in it.          delay included.
+     21 tREFI boundaries pass and the device debt
+     reaches 21, past its limit of 8.
+U7   INIT_LEN of 0, or a table holding a RESET    low      The device counts from the end of the        none yet
+     alone. The ledger starts when the sequence            sequence when the table holds no MRW.
+     ends, but the device of section 7.4 counts
+     from the last MRW, which does not exist, so
+     the deadline check has no start point.
+==== ============================================ ======== ============================================ ==========================
+
+The following were worked through and held: the drain hold count that adds up
+over drains, the figures of the wait-bound table of the interface
+specification (section 7.2), the count of f fallbacks at the reset limits, the
+ledger that stays saturated at the pull-in floor, tEXIT of 293 cycles and the
+PDX term of 3, the entry hold of 142 cycles after a refresh command in the init
+sequence, and refresh commands of the table that are not paid into the ledger.
