@@ -98,6 +98,7 @@ module evn_channel
   // ==========================================================================
   logic                                  ref_valid;
   phy_cmd_t                              ref_cmd;
+  logic     [ NUM_BANKS-1:0]             ref_bank;
   logic                                  ref_forced;
   logic                                  ref_grant;
   logic     [ NUM_BANKS-1:0]             act_block;
@@ -111,6 +112,7 @@ module evn_channel
   logic                                  ev_lag;
   logic     [ NUM_BANKS-1:0][OWED_W-1:0] owed;
   logic                                  tag_error;
+  logic                                  ref_run;
 
   evn_sched #(
       .NUM_BANKS(NUM_BANKS),
@@ -156,7 +158,7 @@ module evn_channel
       .i_rst_n       (i_rst_n),
       .i_cfg         (cfg.refresh),
       .i_trefi       (cfg.timing[T_REFI]),
-      .i_init_done   (o_init_done),
+      .i_init_done   (ref_run),
       .i_rd_pending  (rd_pending),
       .i_wr_pending  (wr_pending),
       .i_drain       (drain),
@@ -167,6 +169,7 @@ module evn_channel
       .i_rdy_refab   (rdy_refab),
       .o_ref_valid   (ref_valid),
       .o_ref         (ref_cmd),
+      .o_ref_bank    (ref_bank),
       .o_ref_forced  (ref_forced),
       .i_ref_grant   (ref_grant),
       .o_act_block   (act_block),
@@ -187,6 +190,7 @@ module evn_channel
       .i_init_len    (cfg.init_len),
       .i_init_seq    (cfg.init_seq),
       .o_init_done   (o_init_done),
+      .o_ref_run     (ref_run),
       .i_col_valid   (col_valid),
       .i_col         (col_cmd),
       .o_col_grant   (col_grant),
@@ -195,6 +199,7 @@ module evn_channel
       .o_row_grant   (row_grant),
       .i_ref_valid   (ref_valid),
       .i_ref         (ref_cmd),
+      .i_ref_bank    (ref_bank),
       .i_ref_forced  (ref_forced),
       .o_ref_grant   (ref_grant),
       .o_rdy_act     (rdy_act),
