@@ -116,9 +116,11 @@ No. Item                          Reason and state
                                   reach the stages' M5 power pins is not yet known.
                                   The other blocks were laid out in earlier runs, of which 13
                                   passed, before the scheduler's write-drain changes and the
-                                  refresh manager's last self-refresh entry change. The
-                                  scheduler, refresh and channel blocks are therefore not laid out
-                                  on the RTL that ships. The top level has no logic of its own at
+                                  refresh manager's last self-refresh entry change. Since then the
+                                  scheduler, the refresh manager and the arbiter have changed
+                                  again (the power-state conditions and rank timers are now
+                                  modules of their own), so the scheduler, refresh, arbiter and
+                                  channel blocks are not laid out on the RTL that ships. The top level has no logic of its own at
                                   one channel (one AND gate of the init flags), so it has no
                                   block.
 10  Coverage not in CI            ``make coverage`` has not run over the whole coverage list. The
