@@ -100,9 +100,10 @@ No. Item                          Reason and state
                                   accumulators and their drain buffer hold about 112,000 bits in
                                   flops, and each channel's scheduler takes about 220,000 cells.
 9   Layout not on the shipped     ``make pnr`` lays out the one-channel build in 18 blocks. On the
-    RTL, pooling unit not run     current RTL three pooling stages pass (pool_prep, pool_out and
-                                  pool_in: every net routed, no DRC fault, setup and hold met at
-                                  WC and BC, routed netlist proved equal to the RTL). The
+    RTL, pooling unit not run     current RTL five blocks pass (pool_prep, pool_out, pool_in,
+                                  refresh and sched: every net routed, no DRC fault, setup and
+                                  hold met at WC and BC, routed netlist proved equal to the RTL).
+                                  The
                                   accumulator stage (pool_acc, 316,645 cells after synthesis)
                                   placed and passed clock tree synthesis and global routing, and
                                   was stopped in detailed routing with 13,530 router violations
@@ -116,11 +117,10 @@ No. Item                          Reason and state
                                   reach the stages' M5 power pins is not yet known.
                                   The other blocks were laid out in earlier runs, of which 13
                                   passed, before the scheduler's write-drain changes and the
-                                  refresh manager's last self-refresh entry change. Since then the
-                                  scheduler, the refresh manager and the arbiter have changed
-                                  again (the power-state conditions and rank timers are now
-                                  modules of their own), so the scheduler, refresh, arbiter and
-                                  channel blocks are not laid out on the RTL that ships. The top level has no logic of its own at
+                                  refresh manager's last self-refresh entry change. The arbiter
+                                  has changed since (its rank timers are now a module of their
+                                  own), so the arbiter and channel blocks are not laid out on the
+                                  RTL that ships. The top level has no logic of its own at
                                   one channel (one AND gate of the init flags), so it has no
                                   block.
 10  Coverage not in CI            ``make coverage`` has not run over the whole coverage list. The
