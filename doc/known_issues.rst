@@ -100,29 +100,27 @@ No. Item                          Reason and state
                                   accumulators and their drain buffer hold about 112,000 bits in
                                   flops, and each channel's scheduler takes about 220,000 cells.
 9   Layout not on the shipped     ``make pnr`` lays out the one-channel build in 18 blocks. On the
-    RTL, pooling unit not run     current RTL five blocks pass (pool_prep, pool_out, pool_in,
-                                  refresh and sched: every net routed, no DRC fault, setup and
-                                  hold met at WC and BC, routed netlist proved equal to the RTL).
-                                  The
-                                  accumulator stage (pool_acc, 316,645 cells after synthesis)
-                                  placed and passed clock tree synthesis and global routing, and
-                                  was stopped in detailed routing with 13,530 router violations
-                                  after the second of up to 30 iterations, falling from 83,013.
-                                  Its layout resumes at that stage. The pooling unit (pool) is now
-                                  laid out around its four stages as hard blocks, because laid out
-                                  flat (about 470,000 cells) it ran out of memory in global
-                                  placement. It needs the accumulator's abstract views and has not
-                                  run. The stages route signals up to M7, which their LEF views
-                                  block over each stage, so whether the parent's M6 power straps
-                                  reach the stages' M5 power pins is not yet known.
+    RTL, pooling unit not run     current RTL six blocks pass (pool_prep, pool_out, pool_in,
+                                  refresh, sched and cmdarb: every net routed, no DRC fault, setup
+                                  and hold met at WC and BC, routed netlist proved equal to the
+                                  RTL). The accumulator stage (pool_acc, 316,645 cells after
+                                  synthesis) placed and passed clock tree synthesis and global
+                                  routing, and was stopped in detailed routing with 13,530 router
+                                  violations after the second of up to 30 iterations, falling from
+                                  83,013. Its layout resumes at that stage. The pooling unit
+                                  (pool) is now laid out around its four stages as hard blocks,
+                                  because laid out flat (about 470,000 cells) it ran out of memory
+                                  in global placement. It needs the accumulator's abstract views
+                                  and has not run. The stages route signals up to M7, which their
+                                  LEF views block over each stage, so whether the parent's M6
+                                  power straps reach the stages' M5 power pins is not yet known.
                                   The other blocks were laid out in earlier runs, of which 13
                                   passed, before the scheduler's write-drain changes and the
-                                  refresh manager's last self-refresh entry change. The arbiter
-                                  has changed since (its rank timers are now a module of their
-                                  own), so the arbiter and channel blocks are not laid out on the
-                                  RTL that ships. The top level has no logic of its own at
-                                  one channel (one AND gate of the init flags), so it has no
-                                  block.
+                                  refresh manager's last self-refresh entry change. The channel
+                                  block, which holds the scheduler, refresh manager and arbiter,
+                                  has not been laid out on the RTL that ships. The top level has
+                                  no logic of its own at one channel (one AND gate of the init
+                                  flags), so it has no block.
 10  Coverage not in CI            ``make coverage`` has not run over the whole coverage list. The
                                   reset tests that failed only under Verilator now pass there (the
                                   testbench waits until every bus model sees the reset release),
