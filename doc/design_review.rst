@@ -150,16 +150,16 @@ wait bound (the fallback term f), the order of requests at age 65,535, the
 power-state terms of the wait bound and the drain hold count were reviewed
 against the reset timing table, with tREFI of 1,560 engine cycles, a per-bank
 accrual step of 97.5 cycles, tRFCab of 140 cycles and tXSR of 144. The fix
-column gives the change still to be made to the specification. The cases are
-listed below.
+column gives the change made to the specification, or says that the case is
+open. The cases are listed below.
 
 ==== ============================================ ======== ============================================ ==========================
 Case Failing case                                 Severity Fix                                          Covered by
 ==== ============================================ ======== ============================================ ==========================
-U1   Two window writes to one burst of bank 0 row high     The order at age 65,535 applies only between none yet
-     5 and a later gather read of that row are             requests to different rows. Accesses to one
-     held by a self-refresh request until all              row keep acceptance order at every age.
-     three reach age 65,535, with an older write
+U1   Two window writes to one burst of bank 0 row high     Section 7.2 now applies the order at age      none yet
+     5 and a later gather read of that row are             65,535 only among requests that may issue,
+     held by a self-refresh request until all              so one row keeps acceptance order at every
+     three reach age 65,535, with an older write           age, as the queues already did.
      to another row at the head of the write
      queue. The rule for that age leaves their
      order free, so the second write can issue
@@ -173,22 +173,22 @@ U2   A read accepted before a write to its row,   medium   As U1.               
      data, while section 7.2 keeps one row in
      acceptance order and makes the write wait
      for the read.
-U3   SCHED_AGE of 65,535 with refresh disabled.   medium   A request is past the cap once its age       none yet
-     An age that stops at 65,535 is never older            reaches SCHED_AGE, or the age stops above
-     than the cap, so no request ages. A read to           the largest SCHED_AGE.
+U3   SCHED_AGE of 65,535 with refresh disabled.   medium   Section 7.2 now says a request is past the   none yet
+     An age that stops at 65,535 is never older            cap once its age reaches SCHED_AGE, which
+     than the cap, so no request ages. A read to           is the queues' compare.
      row 1 of bank 0 behind a steady stream of
      hits to the open row 2 of that bank waits
      forever.
-U4   Per-bank mode, 16 banks, postpone 1, pull-in high     Open. REF_CTRL should state the settings     none yet
-     0, fallback threshold 0. Every accrual takes          that per-bank mode supports, at least P + Q
-     its bank to the postpone limit, and a bank            above floor(B / (tREFI / 2)) + 1 where the
-     accrues every 97.5 cycles while each REFAB            bound holds, with a test at the smallest.
+U4   Per-bank mode, 16 banks, postpone 1, pull-in high     Open in the design. Section 7.4 now states   none yet
+     0, fallback threshold 0. Every accrual takes          the supported settings, P + Q above
+     its bank to the postpone limit, and a bank            floor(B / (tREFI / 2)) + 1, and that the
+     accrues every 97.5 cycles while each REFAB            engine does not refuse others.
      holds the channel for 140. A bank is forced
      as every REFAB ends, so fallbacks run back
      to back and no ACT issues. The condition
      stated for f fails (5 against 1), but the
      settings are legal.
-U5   Per-bank mode with two self-refresh stays in medium   The power-state terms go inside the          none yet
+U5   Per-bank mode with two self-refresh stays in medium   Open. The power-state terms go inside the    none yet
      a request's wait. The stated bound adds 2 *           expression for B, so n and f are taken over
      293 to 7,361, giving 7,947 counted cycles,            the whole counted wait.
      in which the ledger accrues six times,
@@ -196,14 +196,14 @@ U5   Per-bank mode with two self-refresh stays in medium   The power-state terms
      Solved with the power terms inside B, n = 22
      and f = 7 give 8,173. In all-bank mode five
      stays give 9,723 against 9,574.
-U6   The last MRW carries a delay of 65,535 tCK.  medium   State that an entry's delay follows its      none yet
-     Read as following its own command, that               command, and that refresh is issued in every
-     delay is not a wait of an entry that follows          wait from the last MRW on, that entry's own
-     the last MRW, so no refresh is issued in it.          delay included.
+U6   The last MRW carries a delay of 65,535 tCK.  medium   Section 7.5 now states that an entry's delay top_init_wait_4ch
+     Read as following its own command, that               follows its command and that refresh is
+     delay is not a wait of an entry that follows          issued in every wait from the last MRW on,
+     the last MRW, so no refresh is issued in it.          that MRW's own delay included.
      21 tREFI boundaries pass and the device debt
      reaches 21, past its limit of 8.
-U7   INIT_LEN of 0, or a table holding a RESET    low      The device counts from the end of the        none yet
-     alone. The ledger starts when the sequence            sequence when the table holds no MRW.
+U7   INIT_LEN of 0, or a table holding a RESET    low      Section 7.4 now starts the device's count    none yet
+     alone. The ledger starts when the sequence            at the end of a sequence with no MRW.
      ends, but the device of section 7.4 counts
      from the last MRW, which does not exist, so
      the deadline check has no start point.

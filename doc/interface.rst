@@ -340,7 +340,9 @@ Every access to one DRAM row is performed in the order in which the channel
 accepted it. A write burst and a read piece accepted in the same cycle are
 taken as the write first. A read piece is never split by a write that was accepted after
 it, and a read piece accepted after a write to its row returns the written
-data. Accesses to different rows may be performed in any order.
+data. Accesses to different rows may be performed in any order. A request is past
+the age cap once its age in engine cycles has reached SCHED_AGE, so a
+SCHED_AGE of 65,535 still ages every request.
 
 Write drain starts when the write queue reaches the high watermark and then
 ends at the low watermark. A drain also starts when the read queue is empty,
@@ -448,7 +450,9 @@ only a power state can hold a request so long (a self-refresh request that
 stays set, for example). When requests at that age meet, the oldest read of
 the read queue and the oldest write of the write queue go ahead of the
 others, the write ahead of the read, and within one bank a write goes ahead
-of a read. Their order is otherwise free.
+of a read. This order applies only among requests that may issue. A request
+that waits on an older access to its row may not, so accesses to one DRAM row
+keep their acceptance order at every age. The order is otherwise free.
 
 7.3 Timing parameters
 ---------------------
@@ -506,6 +510,11 @@ postpone limit its refresh is forced. In per-bank mode, when more banks are
 forced at once than the fallback threshold of REF_CTRL, the manager falls back
 to PREAB and REFAB. It is blocked for new activates, closed
 once its piece in progress ends, and refreshed before any other command.
+Per-bank mode is supported with a postpone limit plus pull-in limit above
+floor(B / (tREFI / 2)) + 1 of section 7.2, with B taken at those limits, which
+is six or more with the reset timing table and SCHED_AGE.
+Below that, fallbacks can follow each other with no room for an activate,
+and the engine does not refuse such settings.
 
 Round-robin mode is the strict bank-order refresh of a standard device, used
 as the baseline in "Improving DRAM Performance by Parallelizing Refreshes with
@@ -518,7 +527,8 @@ of the init sequence, each bank's debt rises by one at every tREFI boundary
 and falls by one for each refresh that covers it, to at least -8. The debt
 keeps rising in self-refresh, where the device refreshes every bank once for
 each full tREFI since SRE, so a stay shorter than tREFI may hold no refresh. A
-debt above 8 is a missed deadline.
+debt above 8 is a missed deadline. A table without an MRW starts the count
+when the sequence ends.
 
 Self-refresh and power-down follow the rules below. Power-down entry is
 allowed only when every bank owes at most the postpone limit minus two and no
@@ -567,16 +577,16 @@ refresh is disabled owes no exit refresh.
 -----------------
 
 Writing CTRL.INIT_START runs the INIT_LEN entries of the init table on every
-channel, in order, in slot 0. Each entry's command is issued and the next one
-waits its delay in tCK. STATUS.INIT_DONE is set when every channel has
+channel, in order, in slot 0. Each entry's command is issued and is followed
+by that entry's delay in tCK before the next entry. STATUS.INIT_DONE is set when every channel has
 finished. No ACT, RD or WR is issued before that.
 
 Refresh starts at the last MRW of the table, because the device counts its
 refresh debt from that command (section 7.4). The refresh ledger starts at
 zero owed in the engine cycle in which that MRW is issued, and its intervals
 run from there, so a wait of any length after the last MRW is refreshed as
-idle time after the sequence would be. In the waits of the entries that
-follow the last MRW the refresh manager issues PRE, PREAB, REFPB and REFAB
+idle time after the sequence would be. In every wait from the last MRW on,
+that MRW's own delay included, the refresh manager issues PRE, PREAB, REFPB and REFAB
 under the rules of section 7.4. Power-down and self-refresh are not entered
 before the channel has finished the sequence. An entry whose delay has passed
 comes first. No refresh command is issued while it is due, and it is issued
