@@ -65,13 +65,13 @@ task automatic init_wait_phase(ref_mode_e mode);
         "%s: channel %0d first refresh or power command %s at %0d tCK after the last MRW, SRE at %0d tCK",
         name, c, power_events[c][first].cmd.name(), first_tck - longint'(ddr_mrw_tck[c]),
         sre_tck - longint'(ddr_mrw_tck[c]));
-    if (first_tck < longint'(ddr_mrw_tck[c]) + INIT_WAIT_LONGEST)
+    // Refresh may issue inside the wait, self-refresh only after the sequence
+    if (sre_tck < longint'(ddr_mrw_tck[c]) + INIT_WAIT_LONGEST)
       fail($sformatf(
-           "%s: channel %0d issued %s %0d tCK after the last MRW, inside its delay of %0d, so the wait was not the longest",
+           "%s: channel %0d entered self-refresh %0d tCK after the last MRW, inside its delay of %0d, so the wait was not the longest",
            name,
            c,
-           power_events[c][first].cmd.name(),
-           first_tck - longint'(ddr_mrw_tck[c]),
+           sre_tck - longint'(ddr_mrw_tck[c]),
            INIT_WAIT_LONGEST
            ));
   end
@@ -102,11 +102,12 @@ endtask
 // ==========================================================================
 // B of the scheduling rules in engine cycles, the smallest value that meets
 // its terms, from the programmed timing table. refresh_tck is the cost of
-// one refresh and ledger_room is the postpone plus pull-in limit (one in
-// round-robin mode).
-function automatic longint unsigned wait_bound(int unsigned age, int unsigned refresh_tck,
-                                               int unsigned ledger_room,
-                                               int unsigned max_bursts = 9);
+// one refresh paid from the ledger and ledger_room is the postpone plus
+// pull-in limit (one in round-robin mode). fallback_tck is the cost of one
+// fallback REFAB, zero outside per-bank mode.
+function automatic longint unsigned wait_bound(
+    int unsigned age, int unsigned refresh_tck, int unsigned ledger_room,
+    int unsigned fallback_tck = 0, int unsigned max_bursts = 9);
   longint unsigned piece_tck;
   longint unsigned write_tck;
   longint unsigned service;
@@ -128,8 +129,10 @@ function automatic longint unsigned wait_bound(int unsigned age, int unsigned re
   bound     = fixed;
   forever begin
     longint unsigned refreshes;
+    longint unsigned fallbacks;
     refreshes = bound / half_refi + 1 + ledger_room;
-    next      = fixed + (refreshes * refresh_tck + 1) / 2;
+    fallbacks = (fallback_tck == 0) ? 0 : bound / half_refi + 2;
+    next      = fixed + (refreshes * refresh_tck + fallbacks * fallback_tck + 1) / 2;
     if (next == bound) break;
     bound = next;
   end
@@ -198,10 +201,9 @@ localparam int unsigned FALLBACK_REFABS = 3;
 task automatic test_fallback_age();
   string           name;
   table_info       t;
-  job_spec         specs       [$];
-  int unsigned     every_row   [$];
-  longint unsigned bound_refab;
-  longint unsigned bound_refpb;
+  job_spec         specs    [$];
+  int unsigned     every_row[$];
+  longint unsigned bound;
   longint unsigned worst;
   int              reached;
   int              at_floor;
@@ -216,29 +218,37 @@ task automatic test_fallback_age();
   if (wait_bound(
           256, timing_now[T_RPAB] + timing_now[T_RFCAB], 16
       ) != 8109 || wait_bound(
-          256, timing_now[T_RP] + timing_now[T_RFCPB], 16
-      ) != 6470 || wait_bound(
+          256, timing_now[T_RP] + timing_now[T_RFCPB], 16, timing_now[T_RPAB] + timing_now[T_RFCAB]
+      ) != 7361 || wait_bound(
           256, timing_now[T_RP] + timing_now[T_RFCPB], 1
       ) != 5230)
     fail($sformatf(
-         "%s: the bound's terms give %0d, %0d and %0d at the reset settings, not 8109, 6470 and 5230",
+         "%s: the bound's terms give %0d, %0d and %0d at the reset settings, not 8109, 7361 and 5230",
          name,
          wait_bound(
              256, timing_now[T_RPAB] + timing_now[T_RFCAB], 16
          ),
          wait_bound(
-             256, timing_now[T_RP] + timing_now[T_RFCPB], 16
+             256,
+             timing_now[T_RP] + timing_now[T_RFCPB],
+             16,
+             timing_now[T_RPAB] + timing_now[T_RFCAB]
          ),
          wait_bound(
              256, timing_now[T_RP] + timing_now[T_RFCPB], 1
          )
          ));
-  bound_refab = wait_bound(FALLBACK_AGE, timing_now[T_RPAB] + timing_now[T_RFCAB],
-                           FALLBACK_POSTPONE + FALLBACK_PULLIN);
-  bound_refpb = wait_bound(FALLBACK_AGE, timing_now[T_RP] + timing_now[T_RFCPB],
-                           FALLBACK_POSTPONE + FALLBACK_PULLIN);
-  $display("%s: B is %0d cycles with every refresh a REFAB, %0d with every refresh a REFPB", name,
-           bound_refab, bound_refpb);
+  // Per-bank B with its fallback term, which holds while a bank accrues
+  // fewer than P + Q times within B
+  bound = wait_bound(
+      FALLBACK_AGE,
+      timing_now[T_RP] + timing_now[T_RFCPB],
+      FALLBACK_POSTPONE + FALLBACK_PULLIN,
+      timing_now[T_RPAB] + timing_now[T_RFCAB]
+  );
+  if (bound / ((timing_now[T_REFI] + 1) / 2) + 1 >= FALLBACK_POSTPONE + FALLBACK_PULLIN)
+    fail($sformatf("%s: B of %0d cycles is outside the range of its fallback term", name, bound));
+  $display("%s: B is %0d cycles", name, bound);
 
   t = new_table(0, 34'h0010_0000, 4096, 128, 4);
   load_table(t, every_row);
@@ -288,7 +298,7 @@ task automatic test_fallback_age();
       end
       reached++;
       elapsed = bound_pieces[p].issued - bound_pieces[p].accepted;
-      if (elapsed > bound_refab + 1) begin
+      if (elapsed > bound + 1) begin
         over++;
         if (over <= 4)
           fail($sformatf(
@@ -298,7 +308,7 @@ task automatic test_fallback_age();
                bound_pieces[p].accepted,
                e.cycle,
                elapsed - 1,
-               bound_refab
+               bound
                ));
       end
     end
@@ -317,7 +327,7 @@ task automatic test_fallback_age();
     fail($sformatf(
          "%s: no read was past the age cap at a fallback REFAB, so the case was not reached", name
          ));
-  if (worst > bound_refab + 1)
-    fail($sformatf("%s: a read waited %0d cycles, B is %0d", name, worst - 1, bound_refab));
+  if (worst > bound + 1)
+    fail($sformatf("%s: a read waited %0d cycles, B is %0d", name, worst - 1, bound));
   compare_refresh_counters();
 endtask
