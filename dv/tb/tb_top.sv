@@ -594,47 +594,281 @@ module tb_top
     int_enable_shadow = 1'b0;
     $display("test %s: %0d channels, %0d banks, queues %0d/%0d, reorder buffer %0d KB", test_name,
              NUM_CHANNELS, NUM_BANKS, RQ_DEPTH, WQ_DEPTH, ROB_KBYTES);
-    case (test_name)
-      "smoke":            test_smoke();
-      "empty":            test_empty();
-      "longbag":          test_long_bag();
-      "backpressure":     test_backpressure();
-      "errors":           test_errors();
-      "reset":            test_reset();
-      "fence":            test_fence();
-      "nine_row":         test_nine_row();
-      "bag_error":        test_bag_error();
-      "host_abort":       test_host_abort();
-      "utilization":      test_utilization();
-      "refresh_tight":    test_refresh_tight();
-      "refresh_per_bank": test_refresh_per_bank();
-      "drain_force":      test_drain_force();
-      "fallback_floor":   test_fallback_floor();
-      "self_refresh":     test_self_refresh();
-      "refresh_ratio":    test_refresh_ratio();
-      "refresh_rate":     test_refresh_rate();
-      "hist":             test_hist();
-      "hist_wrap":        test_hist_wrap();
-      "power_down":       test_power_down();
-      "sr_owed":          test_sr_owed();
-      "sr_short":         test_sr_short();
-      "reset_all":        test_reset_all();
-      "random":           test_random();
-      "perf":             test_perf();
-      "round_owed":       test_round_owed();
-      "sr_idle":          test_sr_idle();
-      "pde_refpb":        test_pde_refpb();
-      "owed_max":         test_owed_max();
-      "reset_quiet":      test_reset_quiet();
-      "srx_job":          test_srx_job();
-      "srx_limit":        test_srx_limit();
-      "sr_idle_owed":     test_sr_idle_owed();
-      "drain_aged":       test_drain_aged();
-      "drain_rate":       test_drain_rate();
-      "race_old":         test_race_old();
-      default:            run_review_test(test_name);
-    endcase
-    finish_test();
   end
+
+  // Each test runs in a process of its own. With every test in one process
+  // and its tasks inlined, Verilator built one function of some 50 MB that
+  // its optimizer and the C++ compiler could not take in reasonable time.
+  function automatic string selected_test();
+    string name;
+    if (!$value$plusargs("TEST=%s", name)) name = "smoke";
+    return name;
+  endfunction
+
+  initial
+    if (selected_test() == "smoke") begin
+      test_smoke();
+      finish_test();
+    end
+
+  initial
+    if (selected_test() == "empty") begin
+      test_empty();
+      finish_test();
+    end
+
+  initial
+    if (selected_test() == "longbag") begin
+      test_long_bag();
+      finish_test();
+    end
+
+  initial
+    if (selected_test() == "backpressure") begin
+      test_backpressure();
+      finish_test();
+    end
+
+  initial
+    if (selected_test() == "errors") begin
+      test_errors();
+      finish_test();
+    end
+
+  initial
+    if (selected_test() == "reset") begin
+      test_reset();
+      finish_test();
+    end
+
+  initial
+    if (selected_test() == "fence") begin
+      test_fence();
+      finish_test();
+    end
+
+  initial
+    if (selected_test() == "nine_row") begin
+      test_nine_row();
+      finish_test();
+    end
+
+  initial
+    if (selected_test() == "bag_error") begin
+      test_bag_error();
+      finish_test();
+    end
+
+  initial
+    if (selected_test() == "host_abort") begin
+      test_host_abort();
+      finish_test();
+    end
+
+  initial
+    if (selected_test() == "utilization") begin
+      test_utilization();
+      finish_test();
+    end
+
+  initial
+    if (selected_test() == "refresh_tight") begin
+      test_refresh_tight();
+      finish_test();
+    end
+
+  initial
+    if (selected_test() == "refresh_per_bank") begin
+      test_refresh_per_bank();
+      finish_test();
+    end
+
+  initial
+    if (selected_test() == "drain_force") begin
+      test_drain_force();
+      finish_test();
+    end
+
+  initial
+    if (selected_test() == "fallback_floor") begin
+      test_fallback_floor();
+      finish_test();
+    end
+
+  initial
+    if (selected_test() == "self_refresh") begin
+      test_self_refresh();
+      finish_test();
+    end
+
+  initial
+    if (selected_test() == "refresh_ratio") begin
+      test_refresh_ratio();
+      finish_test();
+    end
+
+  initial
+    if (selected_test() == "refresh_rate") begin
+      test_refresh_rate();
+      finish_test();
+    end
+
+  initial
+    if (selected_test() == "hist") begin
+      test_hist();
+      finish_test();
+    end
+
+  initial
+    if (selected_test() == "hist_wrap") begin
+      test_hist_wrap();
+      finish_test();
+    end
+
+  initial
+    if (selected_test() == "power_down") begin
+      test_power_down();
+      finish_test();
+    end
+
+  initial
+    if (selected_test() == "sr_owed") begin
+      test_sr_owed();
+      finish_test();
+    end
+
+  initial
+    if (selected_test() == "sr_short") begin
+      test_sr_short();
+      finish_test();
+    end
+
+  initial
+    if (selected_test() == "reset_all") begin
+      test_reset_all();
+      finish_test();
+    end
+
+  initial
+    if (selected_test() == "random") begin
+      test_random();
+      finish_test();
+    end
+
+  initial
+    if (selected_test() == "perf") begin
+      test_perf();
+      finish_test();
+    end
+
+  initial
+    if (selected_test() == "round_owed") begin
+      test_round_owed();
+      finish_test();
+    end
+
+  initial
+    if (selected_test() == "sr_idle") begin
+      test_sr_idle();
+      finish_test();
+    end
+
+  initial
+    if (selected_test() == "pde_refpb") begin
+      test_pde_refpb();
+      finish_test();
+    end
+
+  initial
+    if (selected_test() == "owed_max") begin
+      test_owed_max();
+      finish_test();
+    end
+
+  initial
+    if (selected_test() == "reset_quiet") begin
+      test_reset_quiet();
+      finish_test();
+    end
+
+  initial
+    if (selected_test() == "srx_job") begin
+      test_srx_job();
+      finish_test();
+    end
+
+  initial
+    if (selected_test() == "srx_limit") begin
+      test_srx_limit();
+      finish_test();
+    end
+
+  initial
+    if (selected_test() == "sr_idle_owed") begin
+      test_sr_idle_owed();
+      finish_test();
+    end
+
+  initial
+    if (selected_test() == "drain_aged") begin
+      test_drain_aged();
+      finish_test();
+    end
+
+  initial
+    if (selected_test() == "drain_rate") begin
+      test_drain_rate();
+      finish_test();
+    end
+
+  initial
+    if (selected_test() == "race_old") begin
+      test_race_old();
+      finish_test();
+    end
+
+  initial
+    if (!(selected_test() inside {
+      "smoke",
+      "empty",
+      "longbag",
+      "backpressure",
+      "errors",
+      "reset",
+      "fence",
+      "nine_row",
+      "bag_error",
+      "host_abort",
+      "utilization",
+      "refresh_tight",
+      "refresh_per_bank",
+      "drain_force",
+      "fallback_floor",
+      "self_refresh",
+      "refresh_ratio",
+      "refresh_rate",
+      "hist",
+      "hist_wrap",
+      "power_down",
+      "sr_owed",
+      "sr_short",
+      "reset_all",
+      "random",
+      "perf",
+      "round_owed",
+      "sr_idle",
+      "pde_refpb",
+      "owed_max",
+      "reset_quiet",
+      "srx_job",
+      "srx_limit",
+      "sr_idle_owed",
+      "drain_aged",
+      "drain_rate",
+      "race_old"
+  })) begin
+      run_review_test(selected_test());
+      finish_test();
+    end
 
 endmodule
