@@ -1,8 +1,11 @@
 #!/usr/bin/env bash
 # ============================================================================
-# build.sh : one Verilator coverage build of a testbench
+# build.sh : one Verilator build of a testbench
 # ============================================================================
 # Usage: build.sh DIR TOP FILELIST JOBS "PARAMETERS" [C_SOURCE...]
+# BUILD_KIND=coverage (default) adds line and cover-point coverage, and
+# BUILD_KIND=plain leaves it out. BUILD_SLOTS names lock files, and the build
+# waits until it holds one of them.
 set -euo pipefail
 
 target=$1/sim
@@ -19,6 +22,24 @@ dir=$(cd "$dir" && pwd)
 log=$dir/build.log
 : > "$log"
 
+# Build slot
+for slot in ${BUILD_SLOTS:-}; do
+  mkdir -p "$(dirname "$slot")"
+done
+if [ -n "${BUILD_SLOTS:-}" ]; then
+  held=0
+  while [ $held -eq 0 ]; do
+    for slot in $BUILD_SLOTS; do
+      exec 9>> "$slot"
+      if flock -n 9; then held=1; break; fi
+      exec 9>&-
+    done
+    [ $held -eq 1 ] || sleep 5
+  done
+  echo "slot $slot taken after $(( $(date +%s) - start )) s" >> "$log"
+fi
+slot_start=$(date +%s)
+
 # C model as C, not C++
 objects=()
 include=$(verilator --getenv VERILATOR_ROOT)/include/vltstd
@@ -29,25 +50,34 @@ for source in "$@"; do
 done
 
 # Build speed
-# Verilator's own optimization took over ten minutes on the top-level
-# testbench, so it is turned off. The C++ of the evaluation loop and the
-# runtime library is compiled with COV_OPT, the run-once setup code without
-# optimization. COV_OPT stays at -O0 until a higher level is timed against
-# it, because the builds take most of the target's time. Testbench tasks stay inlined, because with -fno-inline-funcs
-# the device model's self-test and the top-level reset test failed where
-# they pass inlined.
+# Loops are unrolled only when short. Fully unrolled, the queue and checker
+# loops over 64 entries gave single functions of several MB and more than
+# half of the C++ of the top-level testbench. Verilator's two lifetime
+# passes and its data-flow graph pass are turned off, because on the
+# top-level testbench they took 170 s and 50 s of its 380 s and barely
+# changed the output. The C++ of the model is compiled without
+# optimization, because at -O1 a 4 MB test process alone took 350 s of CPU.
+# The runtime library is small and takes -O2.
 opt=${COV_OPT:--O0}
-speed=(-O0 --output-groups 8)
+speed=(--unroll-count 4 --unroll-stmts 200 -fno-life -fno-life-post -fno-dfg --output-split-cfuncs 500)
+kind=()
+if [ "${BUILD_KIND:-coverage}" = coverage ]; then
+  kind=(dv/coverage/coverage.vlt --coverage-line --coverage-user)
+fi
 
 # shellcheck disable=SC2086
-verilator dv/coverage/coverage.vlt --main --exe --timing --assert \
-  --coverage-line --coverage-user --x-assign unique --x-initial unique \
+/usr/bin/time -f "verilator: %e s wall, %U s user" \
+  verilator "${kind[@]}" --main --exe --timing --assert \
+  --x-assign unique --x-initial unique \
   -Wno-fatal -Wno-lint -Wno-style -Wno-MULTIDRIVEN "${speed[@]}" \
   -f "$filelist" --top-module "$top" $params "${objects[@]}" -LDFLAGS -lm \
   -Mdir "$dir/obj" -o "$dir/sim" >> "$log" 2>&1
+verilated=$(date +%s)
 
-make -C "$dir/obj" -f "V$top.mk" -j "$jobs" \
-  OPT_FAST="$opt" OPT_SLOW=-O0 OPT_GLOBAL="$opt" >> "$log" 2>&1
+/usr/bin/time -f "compile: %e s wall, %U s user" \
+  make -C "$dir/obj" -f "V$top.mk" -j "$jobs" \
+  OPT_FAST="$opt" OPT_SLOW=-O0 OPT_GLOBAL=-O2 >> "$log" 2>&1
+echo "times: verilator $(( verilated - slot_start )) s, compile $(( $(date +%s) - verilated )) s" >> "$log"
 
 # A source edited while the build ran must make the next make build again.
 touch -d "@$start" "$dir/sim"

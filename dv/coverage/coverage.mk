@@ -35,15 +35,22 @@ cov_key       = $(notdir $(basename $($(1)_FILES))).$($(1)_TOP)$(subst =,_,$(sub
 COV_KEYS     := $(sort $(foreach test,$(COV_TESTS),$(call cov_key,$(test))))
 cov_first     = $(firstword $(foreach test,$(COV_TESTS),$(if $(filter $(1),$(call cov_key,$(test))),$(test))))
 
+# Top-level testbench builds wait for one of the build slots, so that no
+# more than two run at once.
+COV_SLOTS    ?= $(COV_DIR)/slot0.lock $(COV_DIR)/slot1.lock
+cov_slots     = $(if $(filter tb_top tb_perf_ratio,$(1)),$(COV_SLOTS))
+
+# $(call cov_build_rule,KEY,TEST,FOLDER,KIND)
 define cov_build_rule
-$(COV_DIR)/build/$(1)/sim: dv/coverage/coverage.vlt dv/coverage/build.sh
-	@rm -rf $(COV_DIR)/build/$(1)
-	@echo "coverage build $(1)"
+$(3)/$(1)/sim: dv/coverage/coverage.vlt dv/coverage/build.sh
+	@rm -rf $(3)/$(1)
+	@echo "$(4) build $(1)"
 	@start=$$$$(date +%s); \
-	COV_OPT=$(COV_OPT) bash dv/coverage/build.sh $(COV_DIR)/build/$(1) $($(2)_TOP) $($(2)_FILES) $(COV_JOBS) \
+	COV_OPT=$(COV_OPT) BUILD_KIND=$(4) BUILD_SLOTS='$(call cov_slots,$($(2)_TOP))' \
+	  bash dv/coverage/build.sh $(3)/$(1) $($(2)_TOP) $($(2)_FILES) $(COV_JOBS) \
 	  "$(call cov_params,$(2))" $($(2)_C) \
-	  || { tail -40 $(COV_DIR)/build/$(1)/build.log; echo "coverage build $(1) failed"; exit 1; }; \
-	echo "coverage build $(1): $$$$(( $$$$(date +%s) - start )) s"
+	  || { tail -40 $(3)/$(1)/build.log; echo "$(4) build $(1) failed"; exit 1; }; \
+	echo "$(4) build $(1): $$$$(( $$$$(date +%s) - start )) s ($$$$(grep '^times:' $(3)/$(1)/build.log))"
 endef
 
 # A test that reads the logs of other tests, such as a refresh-cost ratio,
@@ -65,7 +72,7 @@ $(COV_DIR)/run/$(1).dat: $(COV_DIR)/build/$(call cov_key,$(1))/sim $(call cov_lo
 	fi
 endef
 
-$(foreach key,$(COV_KEYS),$(eval $(call cov_build_rule,$(key),$(call cov_first,$(key)))))
+$(foreach key,$(COV_KEYS),$(eval $(call cov_build_rule,$(key),$(call cov_first,$(key)),$(COV_DIR)/build,coverage)))
 
 # Sources that each build read, written by the build
 -include $(wildcard $(COV_DIR)/build/*/sources.mk)
