@@ -596,6 +596,50 @@ module tb_top
              NUM_CHANNELS, NUM_BANKS, RQ_DEPTH, WQ_DEPTH, ROB_KBYTES);
   end
 
+  // A build for some tests only defines TB_SOME_TESTS and TB_TEST_ with the
+  // name of each, and TB_TEST_others for a test without a process of its
+  // own. The processes of the other tests are left out of that build.
+`ifndef TB_SOME_TESTS
+  `define TB_TEST_smoke
+  `define TB_TEST_empty
+  `define TB_TEST_longbag
+  `define TB_TEST_backpressure
+  `define TB_TEST_errors
+  `define TB_TEST_reset
+  `define TB_TEST_fence
+  `define TB_TEST_nine_row
+  `define TB_TEST_bag_error
+  `define TB_TEST_host_abort
+  `define TB_TEST_utilization
+  `define TB_TEST_refresh_tight
+  `define TB_TEST_refresh_per_bank
+  `define TB_TEST_drain_force
+  `define TB_TEST_fallback_floor
+  `define TB_TEST_self_refresh
+  `define TB_TEST_refresh_ratio
+  `define TB_TEST_refresh_rate
+  `define TB_TEST_hist
+  `define TB_TEST_hist_wrap
+  `define TB_TEST_power_down
+  `define TB_TEST_sr_owed
+  `define TB_TEST_sr_short
+  `define TB_TEST_reset_all
+  `define TB_TEST_random
+  `define TB_TEST_perf
+  `define TB_TEST_round_owed
+  `define TB_TEST_sr_idle
+  `define TB_TEST_pde_refpb
+  `define TB_TEST_owed_max
+  `define TB_TEST_reset_quiet
+  `define TB_TEST_srx_job
+  `define TB_TEST_srx_limit
+  `define TB_TEST_sr_idle_owed
+  `define TB_TEST_drain_aged
+  `define TB_TEST_drain_rate
+  `define TB_TEST_race_old
+  `define TB_TEST_others
+`endif
+
   // Each test runs in a process of its own. With every test in one process
   // and its tasks inlined, Verilator built one function of some 50 MB that
   // its optimizer and the C++ compiler could not take in reasonable time.
@@ -605,228 +649,303 @@ module tb_top
     return name;
   endfunction
 
+`ifdef TB_TEST_smoke
   initial
     if (selected_test() == "smoke") begin
       test_smoke();
       finish_test();
     end
+`endif
 
+`ifdef TB_TEST_empty
   initial
     if (selected_test() == "empty") begin
       test_empty();
       finish_test();
     end
+`endif
 
+`ifdef TB_TEST_longbag
   initial
     if (selected_test() == "longbag") begin
       test_long_bag();
       finish_test();
     end
+`endif
 
+`ifdef TB_TEST_backpressure
   initial
     if (selected_test() == "backpressure") begin
       test_backpressure();
       finish_test();
     end
+`endif
 
+`ifdef TB_TEST_errors
   initial
     if (selected_test() == "errors") begin
       test_errors();
       finish_test();
     end
+`endif
 
+`ifdef TB_TEST_reset
   initial
     if (selected_test() == "reset") begin
       test_reset();
       finish_test();
     end
+`endif
 
+`ifdef TB_TEST_fence
   initial
     if (selected_test() == "fence") begin
       test_fence();
       finish_test();
     end
+`endif
 
+`ifdef TB_TEST_nine_row
   initial
     if (selected_test() == "nine_row") begin
       test_nine_row();
       finish_test();
     end
+`endif
 
+`ifdef TB_TEST_bag_error
   initial
     if (selected_test() == "bag_error") begin
       test_bag_error();
       finish_test();
     end
+`endif
 
+`ifdef TB_TEST_host_abort
   initial
     if (selected_test() == "host_abort") begin
       test_host_abort();
       finish_test();
     end
+`endif
 
+`ifdef TB_TEST_utilization
   initial
     if (selected_test() == "utilization") begin
       test_utilization();
       finish_test();
     end
+`endif
 
+`ifdef TB_TEST_refresh_tight
   initial
     if (selected_test() == "refresh_tight") begin
       test_refresh_tight();
       finish_test();
     end
+`endif
 
+`ifdef TB_TEST_refresh_per_bank
   initial
     if (selected_test() == "refresh_per_bank") begin
       test_refresh_per_bank();
       finish_test();
     end
+`endif
 
+`ifdef TB_TEST_drain_force
   initial
     if (selected_test() == "drain_force") begin
       test_drain_force();
       finish_test();
     end
+`endif
 
+`ifdef TB_TEST_fallback_floor
   initial
     if (selected_test() == "fallback_floor") begin
       test_fallback_floor();
       finish_test();
     end
+`endif
 
+`ifdef TB_TEST_self_refresh
   initial
     if (selected_test() == "self_refresh") begin
       test_self_refresh();
       finish_test();
     end
+`endif
 
+`ifdef TB_TEST_refresh_ratio
   initial
     if (selected_test() == "refresh_ratio") begin
       test_refresh_ratio();
       finish_test();
     end
+`endif
 
+`ifdef TB_TEST_refresh_rate
   initial
     if (selected_test() == "refresh_rate") begin
       test_refresh_rate();
       finish_test();
     end
+`endif
 
+`ifdef TB_TEST_hist
   initial
     if (selected_test() == "hist") begin
       test_hist();
       finish_test();
     end
+`endif
 
+`ifdef TB_TEST_hist_wrap
   initial
     if (selected_test() == "hist_wrap") begin
       test_hist_wrap();
       finish_test();
     end
+`endif
 
+`ifdef TB_TEST_power_down
   initial
     if (selected_test() == "power_down") begin
       test_power_down();
       finish_test();
     end
+`endif
 
+`ifdef TB_TEST_sr_owed
   initial
     if (selected_test() == "sr_owed") begin
       test_sr_owed();
       finish_test();
     end
+`endif
 
+`ifdef TB_TEST_sr_short
   initial
     if (selected_test() == "sr_short") begin
       test_sr_short();
       finish_test();
     end
+`endif
 
+`ifdef TB_TEST_reset_all
   initial
     if (selected_test() == "reset_all") begin
       test_reset_all();
       finish_test();
     end
+`endif
 
+`ifdef TB_TEST_random
   initial
     if (selected_test() == "random") begin
       test_random();
       finish_test();
     end
+`endif
 
+`ifdef TB_TEST_perf
   initial
     if (selected_test() == "perf") begin
       test_perf();
       finish_test();
     end
+`endif
 
+`ifdef TB_TEST_round_owed
   initial
     if (selected_test() == "round_owed") begin
       test_round_owed();
       finish_test();
     end
+`endif
 
+`ifdef TB_TEST_sr_idle
   initial
     if (selected_test() == "sr_idle") begin
       test_sr_idle();
       finish_test();
     end
+`endif
 
+`ifdef TB_TEST_pde_refpb
   initial
     if (selected_test() == "pde_refpb") begin
       test_pde_refpb();
       finish_test();
     end
+`endif
 
+`ifdef TB_TEST_owed_max
   initial
     if (selected_test() == "owed_max") begin
       test_owed_max();
       finish_test();
     end
+`endif
 
+`ifdef TB_TEST_reset_quiet
   initial
     if (selected_test() == "reset_quiet") begin
       test_reset_quiet();
       finish_test();
     end
+`endif
 
+`ifdef TB_TEST_srx_job
   initial
     if (selected_test() == "srx_job") begin
       test_srx_job();
       finish_test();
     end
+`endif
 
+`ifdef TB_TEST_srx_limit
   initial
     if (selected_test() == "srx_limit") begin
       test_srx_limit();
       finish_test();
     end
+`endif
 
+`ifdef TB_TEST_sr_idle_owed
   initial
     if (selected_test() == "sr_idle_owed") begin
       test_sr_idle_owed();
       finish_test();
     end
+`endif
 
+`ifdef TB_TEST_drain_aged
   initial
     if (selected_test() == "drain_aged") begin
       test_drain_aged();
       finish_test();
     end
+`endif
 
+`ifdef TB_TEST_drain_rate
   initial
     if (selected_test() == "drain_rate") begin
       test_drain_rate();
       finish_test();
     end
+`endif
 
+`ifdef TB_TEST_race_old
   initial
     if (selected_test() == "race_old") begin
       test_race_old();
       finish_test();
     end
+`endif
 
+`ifdef TB_TEST_others
   initial
     if (!(selected_test() inside {
       "smoke",
@@ -870,5 +989,6 @@ module tb_top
       run_review_test(selected_test());
       finish_test();
     end
+`endif
 
 endmodule
