@@ -17,6 +17,7 @@ params=$5
 shift 5
 
 start=$(date +%s)
+stamp=$(date +%s.%N)
 mkdir -p "$dir/obj"
 dir=$(cd "$dir" && pwd)
 log=$dir/build.log
@@ -80,7 +81,7 @@ verilated=$(date +%s)
 echo "times: verilator $(( verilated - slot_start )) s, compile $(( $(date +%s) - verilated )) s" >> "$log"
 
 # A source edited while the build ran must make the next make build again.
-touch -d "@$start" "$dir/sim"
+touch -d "@$stamp" "$dir/sim"
 
 # Sources of this build, for make
 {

@@ -40,15 +40,30 @@ cov_first     = $(firstword $(foreach test,$(COV_TESTS),$(if $(filter $(1),$(cal
 COV_SLOTS    ?= $(COV_DIR)/slot0.lock $(COV_DIR)/slot1.lock
 cov_slots     = $(if $(filter tb_top tb_perf_ratio,$(1)),$(COV_SLOTS))
 
-# $(call cov_build_rule,KEY,TEST,FOLDER,KIND)
+# A top-level build holds only the processes of its own tests. A test
+# without a process of its own runs in the shared one (TB_TEST_others).
+TB_OWN_TESTS   := $(shell sed -n 's/^`ifdef TB_TEST_\([a-z0-9_]*\)$$/\1/p' dv/tb/tb_top.sv)
+cov_test_name   = $(or $(patsubst +TEST=%,%,$(filter +TEST=%,$($(1)_ARGS))),smoke)
+cov_test_define = +define+TB_TEST_$(if $(filter $(call cov_test_name,$(1)),$(TB_OWN_TESTS)),$(call cov_test_name,$(1)),others)
+cov_defines     = $(if $(filter tb_top,$($(2)_TOP)),+define+TB_SOME_TESTS $(sort $(foreach test,$(3),$(if \
+                    $(filter $(1),$(call cov_key,$(test))),$(call cov_test_define,$(test))))))
+
+# The list of defines is rewritten only when it changes, so that a build
+# is made again when a test joins it.
+$(BUILD)/%.defines: FORCE
+	@mkdir -p $(@D)
+	@[ "$$(cat $@ 2>/dev/null)" = "$(DEFINES)" ] || echo "$(DEFINES)" > $@
+
+# $(call cov_build_rule,KEY,TEST,FOLDER,KIND,TESTS)
 define cov_build_rule
-$(3)/$(1)/sim: dv/coverage/coverage.vlt dv/coverage/build.sh
+$(3)/$(1).defines: DEFINES = $(call cov_defines,$(1),$(2),$(5))
+$(3)/$(1)/sim: dv/coverage/coverage.vlt dv/coverage/build.sh $(3)/$(1).defines
 	@rm -rf $(3)/$(1)
 	@echo "$(4) build $(1)"
 	@start=$$$$(date +%s); \
 	COV_OPT=$(COV_OPT) BUILD_KIND=$(4) BUILD_SLOTS='$(call cov_slots,$($(2)_TOP))' \
 	  bash dv/coverage/build.sh $(3)/$(1) $($(2)_TOP) $($(2)_FILES) $(COV_JOBS) \
-	  "$(call cov_params,$(2))" $($(2)_C) \
+	  "$(call cov_params,$(2)) $(call cov_defines,$(1),$(2),$(5))" $($(2)_C) \
 	  || { tail -40 $(3)/$(1)/build.log; echo "$(4) build $(1) failed"; exit 1; }; \
 	echo "$(4) build $(1): $$$$(( $$$$(date +%s) - start )) s ($$$$(grep '^times:' $(3)/$(1)/build.log))"
 endef
@@ -72,7 +87,7 @@ $(COV_DIR)/run/$(1).dat: $(COV_DIR)/build/$(call cov_key,$(1))/sim $(call cov_lo
 	fi
 endef
 
-$(foreach key,$(COV_KEYS),$(eval $(call cov_build_rule,$(key),$(call cov_first,$(key)),$(COV_DIR)/build,coverage)))
+$(foreach key,$(COV_KEYS),$(eval $(call cov_build_rule,$(key),$(call cov_first,$(key)),$(COV_DIR)/build,coverage,$(COV_TESTS))))
 
 # Sources that each build read, written by the build
 -include $(wildcard $(COV_DIR)/build/*/sources.mk)
