@@ -94,6 +94,25 @@ $(foreach key,$(COV_KEYS),$(eval $(call cov_build_rule,$(key),$(call cov_first,$
 $(foreach test,$(COV_TESTS),$(eval $(call cov_run_rule,$(test))))
 
 # ============================================================================
+# Performance runs of make test
+# ============================================================================
+# With PERF_VERILATOR=1 the performance runs of make test run in a
+# Verilator build without coverage, with their own seed, plusargs and pass
+# rule. The refresh-cost ratios read their logs as before.
+PERF_VERILATOR ?= 0
+FAST_TESTS   := $(if $(filter 1,$(PERF_VERILATOR)),$(filter perf_reads_% perf_updates_% perf_sweep_%,$(TESTS)))
+FAST_DIR     := $(BUILD)/verilator
+FAST_KEYS    := $(sort $(foreach test,$(FAST_TESTS),$(call cov_key,$(test))))
+fast_first    = $(firstword $(foreach test,$(FAST_TESTS),$(if $(filter $(1),$(call cov_key,$(test))),$(test))))
+fast_sim      = $(FAST_DIR)/$(call cov_key,$(1))/sim
+
+$(foreach key,$(FAST_KEYS),$(eval $(call cov_build_rule,$(key),$(call fast_first,$(key)),$(FAST_DIR),plain,$(FAST_TESTS))))
+-include $(wildcard $(FAST_DIR)/*/sources.mk)
+$(foreach test,$(FAST_TESTS),$(eval $(test)_CMD = $(call fast_sim,$(test)) +verilator+seed+$($(test)_SEED) \
+  $(if $(strip $($(test)_RANDSTATE)),+verilator+rand+reset+2) $(filter-out -G%,$(call cov_args,$(test)))))
+$(foreach test,$(FAST_TESTS),$(eval $(BUILD)/test/$(test).status: $(call fast_sim,$(test))))
+
+# ============================================================================
 # Targets
 # ============================================================================
 .PHONY: coverage coverage-builds coverage-runs coverage-report
