@@ -105,6 +105,11 @@ task automatic reset_with_offers(int unsigned cycles);
     bad += check_quiet_outputs();
   end
   withdraw_inputs();
+
+  // Hold reset one more cycle so that every bus model drives its outputs
+  // again. Verilator merges a forced net with the model's output variable,
+  // and release leaves the forced value there until the model assigns it.
+  @(negedge clk);
   $display("reset held %0d cycles with every input offered, %0d cycles with an output high",
            cycles, bad);
 endtask
