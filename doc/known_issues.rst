@@ -104,25 +104,24 @@ No. Item                          Reason and state
                                   machine. The top level has
                                   no logic of its own at one channel (one AND gate of the init
                                   flags), so it has no block.
-9   Coverage not in CI            ``make coverage`` has not run over the whole coverage list. The
-                                  reset tests that failed only under Verilator now pass there (the
-                                  testbench waits until every bus model sees the reset release),
-                                  and the long performance runs are left out of the list by name.
-                                  The last figures are from a partial run of 37 tests at the older
-                                  settings (97.0% of lines, 91.8% of branches). The cover points of
-                                  idle self-refresh entry with refreshes owed and of a gather that
-                                  returns the old record of a racing update now have tests
-                                  (top_sr_idle_owed_4ch, top_race_old_4ch) but are not measured.
-10  CI time                       Stage and test times are printed. The simulator of ``make test``
-                                  keeps no compiled image that a later call can run again, and a
-                                  top-level compile takes 1.4 to 2.3 s, so each test still compiles
-                                  its own build. The 45-minute figure with coverage included was
-                                  not measured, because coverage is not in CI. A clean-clone run of
-                                  .ci/run on the shared eight-core machine, with other runs loading
-                                  it, took 4,083 s in all: 92 s for lint, 6 s for elab, 1,014 s for
-                                  mutants and 2,971 s for the tests, with the proofs (864 s) run
-                                  beside them. That is past the half hour that the requirements
-                                  aim at.
+9   Coverage not yet measured     ``make coverage`` runs in CI, but the whole coverage list has not
+    over the list                 run through it. On the shared machine, at a load of 40 to 70,
+                                  the builds with the present settings and a few runs were made
+                                  (``dv/coverage/README.rst``). The last line and branch figures
+                                  are from a partial run of 37 tests at older settings (97.0% of
+                                  lines, 91.8% of branches). Under Verilator, top_race_old_4ch
+                                  passes and top_reset_all_4ch failed in the host memory model after
+                                  the forced offers of its reset were released; the test now holds
+                                  reset one more cycle and has not been rerun under Verilator.
+10  CI time not measured with     The four lanes of ``.ci/run`` have not been timed together. The
+    coverage                      last clean-clone run, without coverage, took 4,083 s: 92 s for
+                                  lint, 6 s for elab, 1,014 s for mutants and 2,971 s for the
+                                  tests, bounded by the four-channel performance runs in the
+                                  simulator of ``make test``, with the proofs (864 s) beside them.
+                                  Those runs can move to Verilator (``PERF_VERILATOR=1``), but a
+                                  gated run there has not yet finished, so they stay in the
+                                  simulator. The last timed run is past the half hour that the
+                                  requirements aim at.
 === ============================= =================================================================
 
 1.3 Limits and weaknesses
