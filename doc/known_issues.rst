@@ -111,8 +111,9 @@ No. Item                          Reason and state
                                   are from a partial run of 37 tests at older settings (97.0% of
                                   lines, 91.8% of branches). Under Verilator, top_race_old_4ch
                                   passes and top_reset_all_4ch failed in the host memory model after
-                                  the forced offers of its reset were released; the test now holds
-                                  reset one more cycle and has not been rerun under Verilator.
+                                  the forced offers of its reset were released. The test now holds
+                                  reset one more cycle, and top_reset_all_4ch_b8 passes under
+                                  Verilator with that change.
 10  CI time not measured with     The four lanes of ``.ci/run`` have not been timed together. The
     coverage                      last clean-clone run, without coverage, took 4,083 s: 92 s for
                                   lint, 6 s for elab, 1,014 s for mutants and 2,971 s for the
