@@ -109,8 +109,10 @@ No. Item                          Reason and state
                                   the builds with the present settings and a few runs were made
                                   (``dv/coverage/README.rst``). The last line and branch figures
                                   are from a partial run of 37 tests at older settings (97.0% of
-                                  lines, 91.8% of branches). Under Verilator, top_race_old_4ch
-                                  passes and top_reset_all_4ch failed in the host memory model after
+                                  lines, 91.8% of branches). Under Verilator, top_race_old_4ch,
+                                  top_reset, top_reset_4ch and top_sr_idle_owed_4ch pass and hit
+                                  the reset, self-refresh and racing-update cover points, and
+                                  top_reset_all_4ch failed in the host memory model after
                                   the forced offers of its reset were released. The test now holds
                                   reset one more cycle, and top_reset_all_4ch_b8 passes under
                                   Verilator with that change.
