@@ -121,9 +121,9 @@ No. Item                          Reason and state
                                   lint, 6 s for elab, 1,014 s for mutants and 2,971 s for the
                                   tests, bounded by the four-channel performance runs in the
                                   simulator of ``make test``, with the proofs (864 s) beside them.
-                                  Those runs can move to Verilator (``PERF_VERILATOR=1``), but a
-                                  gated run there has not yet finished, so they stay in the
-                                  simulator. The last timed run is past the half hour that the
+                                  Those runs can move to Verilator (``PERF_VERILATOR=1``), but
+                                  perf_reads_per_bank had not finished there after 18 minutes of
+                                  CPU, with its C++ at -O0, so they stay in the simulator. The last timed run is past the half hour that the
                                   requirements aim at.
 === ============================= =================================================================
 
