@@ -113,25 +113,25 @@ No. Item                          Reason and state
                                   machine. The top level has
                                   no logic of its own at one channel (one AND gate of the init
                                   flags), so it has no block.
-10  Coverage not in CI            ``make coverage`` has not run over the whole coverage list. The
-                                  reset tests that failed only under Verilator now pass there (the
-                                  testbench waits until every bus model sees the reset release),
-                                  and the long performance runs are left out of the list by name.
-                                  The last figures are from a partial run of 37 tests at the older
-                                  settings (97.0% of lines, 91.8% of branches). The cover points of
-                                  idle self-refresh entry with refreshes owed and of a gather that
-                                  returns the old record of a racing update now have tests
-                                  (top_sr_idle_owed_4ch, top_race_old_4ch) but are not measured.
-11  CI time                       Stage and test times are printed. The simulator of ``make test``
-                                  keeps no compiled image that a later call can run again, and a
-                                  top-level compile takes 1.4 to 2.3 s, so each test still compiles
-                                  its own build. The 45-minute figure with coverage included was
-                                  not measured, because coverage is not in CI. A clean-clone run of
-                                  .ci/run on the shared eight-core machine, with other runs loading
-                                  it, took 4,083 s in all: 92 s for lint, 6 s for elab, 1,014 s for
-                                  mutants and 2,971 s for the tests, with the proofs (864 s) run
-                                  beside them. That is past the half hour that the requirements
-                                  aim at.
+10  Coverage not in CI            ``make coverage`` is kept out of CI because the whole coverage list
+                                  has never run through it. The top-level builds now take each test
+                                  in a process of its own and short loop unrolling
+                                  (``dv/coverage/README.rst``). Under Verilator top_race_old_4ch,
+                                  top_reset, top_reset_4ch, top_reset_all_4ch_b8 and
+                                  top_sr_idle_owed_4ch pass and hit the reset, self-refresh and
+                                  racing-update cover points. Over those five tests 96.0% of lines
+                                  and 90.9% of branches were hit, which are not suite figures. The
+                                  last figures over a larger part of the list are from 37 tests at
+                                  older settings (97.0% of lines, 91.8% of branches).
+11  CI time                       The last clean-clone run took 4,083 s: 92 s for lint, 6 s for
+                                  elab, 1,014 s for mutants and 2,971 s for the tests, bounded by
+                                  the four-channel performance runs in the simulator of ``make
+                                  test``, with the proofs (864 s) beside them. Those runs can move
+                                  to Verilator (``PERF_VERILATOR=1``), but perf_reads_per_bank had
+                                  not finished there after 18 minutes of CPU with its C++ at -O0,
+                                  so they stay in the simulator. The 45-minute figure with
+                                  coverage included is not met, and the run is past the half hour
+                                  that the requirements aim at.
 === ============================= =================================================================
 
 1.3 Limits and weaknesses
