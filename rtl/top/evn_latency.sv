@@ -31,6 +31,22 @@ module evn_latency
 
   localparam int LINE_IDX_W = $clog2(PART_LINES);
   localparam int LAT_BINS = 1 << LAT_BIN_W;
+  localparam int LOW_W = LINE_IDX_W / 2;
+  localparam int LOW_LINES = 1 << LOW_W;
+  localparam int HIGH_LINES = PART_LINES / LOW_LINES;
+
+  // ==========================================================================
+  // Line predecode
+  // ==========================================================================
+  // A line index is kept as two one-hot halves, so each flop of the flag
+  // array reads one AND of two predecoded bits rather than a full decode.
+  function automatic logic [LOW_LINES-1:0] decode_low(input logic [LINE_IDX_W-1:0] line);
+    return LOW_LINES'(1) << (line & LINE_IDX_W'(LOW_LINES - 1));
+  endfunction
+
+  function automatic logic [HIGH_LINES-1:0] decode_high(input logic [LINE_IDX_W-1:0] line);
+    return HIGH_LINES'(1) << (line >> LOW_W);
+  endfunction
 
   // ==========================================================================
   // Time base
@@ -57,14 +73,18 @@ module evn_latency
   logic                  acc_valid_r;
   logic [LINE_IDX_W-1:0] acc_line_r;
   logic [     LAT_W-1:0] acc_stamp_r;
+  logic [HIGH_LINES-1:0] acc_high_r;
+  logic [ LOW_LINES-1:0] acc_low_r;
 
   assign last_tag = i_rd_tag + ROB_LINE_W'(i_rd_count) - ROB_LINE_W'(1);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       acc_valid_r <= 1'b0;
+      acc_high_r  <= '0;
     end else begin
       acc_valid_r <= i_rd_valid;
+      acc_high_r  <= i_rd_valid ? decode_high(last_tag[LINE_IDX_W-1:0]) : '0;
     end
   end
 
@@ -72,6 +92,7 @@ module evn_latency
     if (i_rd_valid) begin
       acc_line_r  <= last_tag[LINE_IDX_W-1:0];
       acc_stamp_r <= now_r;
+      acc_low_r   <= decode_low(last_tag[LINE_IDX_W-1:0]);
     end
   end
 
@@ -82,12 +103,16 @@ module evn_latency
   logic [ LINE_IDX_W-1:0] ret_line_r;
   logic [      LAT_W-1:0] ret_time_r;
   logic [LAT_SHIFT_W-1:0] ret_width_r;
+  logic [ HIGH_LINES-1:0] ret_high_r;
+  logic [  LOW_LINES-1:0] ret_low_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       ret_valid_r <= 1'b0;
+      ret_high_r  <= '0;
     end else begin
       ret_valid_r <= i_phy_rd_valid;
+      ret_high_r  <= i_phy_rd_valid ? decode_high(i_phy_rd_tag[LINE_IDX_W-1:0]) : '0;
     end
   end
 
@@ -96,6 +121,7 @@ module evn_latency
       ret_line_r  <= i_phy_rd_tag[LINE_IDX_W-1:0];
       ret_time_r  <= now_r;
       ret_width_r <= i_hist_width;
+      ret_low_r   <= decode_low(i_phy_rd_tag[LINE_IDX_W-1:0]);
     end
   end
 
@@ -104,23 +130,26 @@ module evn_latency
   // ==========================================================================
   // A flag is set when a piece ending on the line is pushed and cleared when
   // that line returns, so a middle line of a later piece never reads a stale
-  // flag. CTRL.CLEAR leaves the flags alone because a piece in flight across
-  // it is still counted.
+  // flag. Every return clears its line whether or not the flag was set,
+  // which keeps the flag read off the clear path. CTRL.CLEAR leaves the flags
+  // alone because a piece in flight across it is still counted.
   logic [PART_LINES-1:0] last_r;
+  logic [PART_LINES-1:0] acc_hit;
+  logic [PART_LINES-1:0] ret_hit;
   logic                  ret_last;
 
-  assign ret_last = ret_valid_r && last_r[ret_line_r];
+  for (genvar line = 0; line < PART_LINES; line++) begin : g_hit
+    assign acc_hit[line] = acc_high_r[line>>LOW_W] && acc_low_r[line&(LOW_LINES-1)];
+    assign ret_hit[line] = ret_high_r[line>>LOW_W] && ret_low_r[line&(LOW_LINES-1)];
+  end
+
+  assign ret_last = |(last_r & ret_hit);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       last_r <= '0;
     end else begin
-      if (ret_last) begin
-        last_r[ret_line_r] <= 1'b0;
-      end
-      if (acc_valid_r) begin
-        last_r[acc_line_r] <= 1'b1;
-      end
+      last_r <= (last_r & ~ret_hit) | acc_hit;
     end
   end
 
@@ -237,6 +266,12 @@ module evn_latency
   assert property (@(posedge i_clk) disable iff (!i_rst_n) lat_valid_r |->
     (int'(lat_r) >= (int'(bin_nxt) << lat_width_r))
     && ((int'(bin_nxt) == LAT_BINS - 1) || (int'(lat_r) < ((int'(bin_nxt) + 1) << lat_width_r))));
+  a_acc_decode :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    acc_hit == (acc_valid_r ? (PART_LINES'(1) << acc_line_r) : '0));
+  a_ret_decode :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    ret_hit == (ret_valid_r ? (PART_LINES'(1) << ret_line_r) : '0));
   a_bin_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_lat_valid |-> !$isunknown(o_lat_bin));
 `endif
