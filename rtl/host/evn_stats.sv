@@ -69,6 +69,7 @@ module evn_stats
   logic [NUM_CHANNELS-1:0][   EVENTS-1:0][COUNTER_W-1:0] count_r;
   logic [NUM_CHANNELS-1:0][NUM_BANKS-1:0][   OWED_W-1:0] max_owed_r;
   logic [NUM_CHANNELS-1:0][   EVENTS-1:0]                event_hit;
+  logic [NUM_CHANNELS-1:0][   EVENTS-1:0]                event_hit_r;
 
   always_comb begin
     for (int c = 0; c < NUM_CHANNELS; c++) begin
@@ -78,6 +79,17 @@ module evn_stats
       event_hit[c][3] = i_chan_events[c].ref_ab;
       event_hit[c][4] = i_chan_events[c].ref_pb;
       event_hit[c][5] = i_chan_events[c].tag_error;
+    end
+  end
+
+  // The events come straight from the channels' command grants, so they are
+  // registered before the counters. An event in the cycle of CTRL.CLEAR is
+  // dropped here, as it would have been at the counter.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      event_hit_r <= '0;
+    end else begin
+      event_hit_r <= i_clear ? '0 : event_hit;
     end
   end
 
@@ -91,7 +103,7 @@ module evn_stats
     end else begin
       for (int c = 0; c < NUM_CHANNELS; c++) begin
         for (int e = 0; e < EVENTS; e++) begin
-          if (event_hit[c][e] && !(&count_r[c][e])) begin
+          if (event_hit_r[c][e] && !(&count_r[c][e])) begin
             count_r[c][e] <= count_r[c][e] + COUNTER_W'(1);
           end
         end
