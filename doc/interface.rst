@@ -359,7 +359,8 @@ past the age cap at that moment are marked. Until every marked read has
 issued, reads past the age cap are offered in a drain as outside it, ahead
 of the drain's writes, and the count stays at zero. It then counts again
 from zero. The count also restarts whenever no queued read is past the age
-cap. Reads that age later are younger than every marked read, so a read waits
+cap. It is not cleared when a drain ends, so it adds up over every drain
+between two restarts. Reads that age later are younger than every marked read, so a read waits
 for the drain hold at most once after it passes the age cap. A watermark
 drain that meets a full queue of aged reads therefore issues its writes down
 to the low watermark without a turnaround as long as the count has not
@@ -410,6 +411,12 @@ per-bank mode a fallback REFAB that finds the bank at the pull-in floor is
 not paid from its ledger, so the bound holds there only while the manager
 does not fall back.
 
+A power state adds a term for a request queued through it. The cycles from
+SRE to SRX and from PDE to PDX are not counted in its wait, each SRX adds
+tEXIT = (tRPab + tXSR + tRFCab) / 2 engine cycles for the PREAB ahead of SRE,
+the wait after SRX and the exit refresh, and each PDX adds tXP / 2. With the
+reset timing table tEXIT is 293 cycles and a PDX adds 3.
+
 The table below gives the terms for the reset timing table (tPIECE = 68 tCK,
 tWRITE = 58 tCK), the reset SCHED_AGE of 256 and the reset postpone and
 pull-in limits of 8, in engine cycles for the default build.
@@ -421,6 +428,13 @@ All-bank            4,074   512      22      3,267   8,109
 Per-bank            4,074   512      21      1,628   6,470
 Round-robin         4,074   512      5       388     5,230
 =================== ======= ======== ======= ======= ====================
+
+The age of a request stops at 65,535 engine cycles. While B is below that,
+only a power state can hold a request so long (a self-refresh request that
+stays set, for example). When requests at that age meet, the oldest read of
+the read queue and the oldest write of the write queue go ahead of the
+others, the write ahead of the read, and within one bank a write goes ahead
+of a read. Their order is otherwise free.
 
 7.3 Timing parameters
 ---------------------

@@ -68,6 +68,10 @@ bit reset_expected;
 longint unsigned last_record_cycle;
 longint unsigned last_clear_cycle;
 int unsigned host_aborts_seen;
+int unsigned ddr_returns_owed[NUM_CHANNELS];
+longint unsigned release_cycle;
+longint unsigned release_host_reads;
+longint unsigned release_host_writes;
 
 // ==========================================================================
 // Timing table reset values, in tCK
@@ -402,8 +406,151 @@ endtask
 // step would still see reset. Wait here, in that time step, until every
 // model sees the release.
 task automatic release_reset();
-  rst_n = 1'b1;
+  rst_n         = 1'b1;
+  release_cycle = cycle;
   wait (u_axil.i_rst_n && u_win.i_rst_n && u_host.i_rst_n);
+endtask
+
+// ==========================================================================
+// Traffic at reset
+// ==========================================================================
+localparam int unsigned BUSY_TIMEOUT = 40_000;
+
+// Waits for one cycle where every channel owes read returns, host reads and
+// writes are open and window writes are unanswered.
+task automatic wait_all_busy();
+  longint unsigned start;
+  bit              busy;
+  start = cycle;
+  do begin
+    @(posedge clk);
+    busy = !u_win.idle() && u_host.reads_outstanding > 0 && u_host.writes_outstanding > 0;
+    foreach (ddr_returns_owed[c]) if (ddr_returns_owed[c] == 0) busy = 1'b0;
+  end while (!busy && cycle - start < BUSY_TIMEOUT);
+  if (!busy) fail("no cycle had every channel, the host port and the window busy at once");
+endtask
+
+// Releases reset with a register read and write, a window write and, if
+// asked, a window read presented in the first cycle after it. Each address
+// and the register write data must be taken at that edge. The window write
+// precedes the init sequence, so it is answered with SLVERR.
+task automatic first_cycle_access(logic [3:0] write_id, longint unsigned write_addr,
+                                  logic [255:0] write_data, bit window_read = 1'b0,
+                                  logic [3:0] read_id = '0, longint unsigned read_addr = 0,
+                                  logic [7:0] read_len = '0);
+  logic        [ 31:0] id_value;
+  bit                  read_ok;
+  bit                  write_ok;
+  bit                  window_read_ok;
+  window_burst         first_write;
+  logic        [255:0] data           [$];
+  logic        [ 31:0] strb           [$];
+  data                    = '{write_data};
+  strb                    = '{'1};
+  first_write             = new();
+  first_write.id          = write_id;
+  first_write.addr        = write_addr;
+  first_write.len         = 0;
+  first_write.size        = 3'd5;
+  first_write.burst       = 2'b01;
+  first_write.data        = data;
+  first_write.strb        = strb;
+  first_write.expect_resp = RESP_SLVERR;
+  window_read_ok          = 1'b1;
+  release_reset();
+  release_host_reads  = u_host.read_bursts;
+  release_host_writes = u_host.write_bursts;
+  u_win.post_now(first_write);
+  fork
+    u_axil.read(REG_ID, id_value, read_ok);
+    u_axil.write(REG_RING_TAIL, 32'd1, write_ok);
+    if (window_read) u_win.read_burst(read_id, read_addr, read_len, window_read_ok);
+    begin
+      @(posedge clk);
+      if (!(axil_arvalid && axil_arready))
+        fail("register read not accepted in the first cycle after reset");
+      if (!(axil_awvalid && axil_awready))
+        fail("register write address not accepted in the first cycle after reset");
+      if (!(axil_wvalid && axil_wready))
+        fail("register write data not accepted in the first cycle after reset");
+      if (!(s_awvalid && s_awready))
+        fail("window write address not accepted in the first cycle after reset");
+      if (window_read && !(s_arvalid && s_arready))
+        fail("window read address not accepted in the first cycle after reset");
+      if (!(m_awready && m_wready && m_arready))
+        $display("note: host memory not ready in the first cycle after reset");
+      if (!(s_wvalid && s_wready))
+        $display("note: window write data waited for its address after reset");
+    end
+  join
+  u_win.wait_done(first_write);
+  reset_expected = 1'b0;
+  if (!read_ok || id_value !== ID_VALUE)
+    fail($sformatf("ID read after reset gave 0x%08h", id_value));
+  if (!write_ok) fail("RING_TAIL write after reset not completed");
+  if (!window_read_ok) fail("window read after reset not completed");
+  reg_expect(REG_RING_TAIL, 1, 32'hffff);
+endtask
+
+// ==========================================================================
+// Jobs kept ahead of the engine
+// ==========================================================================
+// Every row a job names goes into the device models through the backdoor
+// the first time. The row filter keeps rows off those that updates write,
+// in the banks below full_banks, or in bank group 0.
+typedef enum int {
+  ROWS_NOT_UPDATED,
+  ROWS_LOW_BANKS,
+  ROWS_GROUP_ZERO
+} row_filter_e;
+
+bit          jobs_posting;
+bit          perf_row_seen          [int unsigned];
+bit          perf_update_row        [int unsigned];
+int unsigned full_banks = NUM_BANKS;
+
+function automatic job_spec backdoor_job(table_info t, row_filter_e filter, int unsigned bags,
+                                         int unsigned bag_rows);
+  job_spec s;
+  s          = new();
+  s.table_id = t.id;
+  if (filter == ROWS_LOW_BANKS) s.weighted = 1'b1;
+  if (filter == ROWS_GROUP_ZERO) s.weighted = $urandom_range(1);
+  for (int b = 0; b < bags; b++) s.bag_len.push_back(bag_rows);
+  for (int p = 0; p < bags * bag_rows; p++) begin
+    int unsigned row;
+    bit          keep;
+    do begin
+      row = $urandom_range(t.rows - 1);
+      case (filter)
+        ROWS_LOW_BANKS:  keep = flat_bank_of(t.base + 32 * longint'(row) * t.stride) < full_banks;
+        ROWS_GROUP_ZERO: keep = gap_bank_group(t.base / 32 + longint'(row) * t.stride) == 0;
+        default:         keep = !perf_update_row.exists(row);
+      endcase
+    end while (!keep);
+    s.fixed_index.push_back(row);
+    if (!perf_row_seen.exists(row)) begin
+      perf_row_seen[row] = 1'b1;
+      backdoor_record(t, row);
+    end
+  end
+  return s;
+endfunction
+
+// Keeps a few jobs ahead of the engine while jobs_posting is set, so the
+// tail after a measured window stays short.
+task automatic post_jobs_ahead(table_info t, row_filter_e filter, int unsigned bags,
+                               int unsigned bag_rows, int unsigned ahead);
+  while (jobs_posting) begin
+    if (jobs.size() - jobs_checked < ahead) begin
+      job_spec s;
+      s = backdoor_job(t, filter, bags, bag_rows);
+      wait_cycles(2);
+      run_jobs('{s});
+    end else begin
+      wait_cycles(32);
+    end
+  end
 endtask
 
 function automatic void clear_env(bit keep_buffers = 1'b0);
@@ -440,6 +587,10 @@ task automatic check_identity();
   reg_expect(REG_BUILD, {8'(ROB_KBYTES), 8'(RQ_DEPTH), 8'(NUM_BANKS), 8'(NUM_CHANNELS)});
 endtask
 
+// Delay of the last init entry in tCK, in place of a short random one
+int unsigned init_last_delay = 0;
+longint unsigned init_done_cycle;
+
 task automatic run_init(int unsigned entries = 4);
   logic [31:0] status;
   int unsigned polls;
@@ -448,6 +599,7 @@ task automatic run_init(int unsigned entries = 4);
     int unsigned delay;
     row   = {1'b0, 8'(i + 1), 8'($urandom)};
     delay = timing_now[T_MRW] + $urandom_range(8);
+    if (i == entries - 1 && init_last_delay != 0) delay = init_last_delay;
     reg_write(REG_INIT_BASE + 8 * i, (delay << 16) | 32'(CMD_MRW));
     reg_write(REG_INIT_BASE + 8 * i + 4, 32'(row));
   end
@@ -458,8 +610,10 @@ task automatic run_init(int unsigned entries = 4);
     wait_cycles(16);
     reg_read(REG_STATUS, status);
     polls++;
-    if (polls > 2000) $fatal(1, "STATUS.INIT_DONE not set after the init sequence");
+    if (polls > 2000 + init_last_delay / 32)
+      $fatal(1, "STATUS.INIT_DONE not set after the init sequence");
   end while (!status[STATUS_INIT_DONE]);
+  init_done_cycle = cycle;
   $display("cycle %0d: init sequence done", cycle);
 endtask
 
