@@ -391,8 +391,9 @@ stated otherwise::
     S      = ((RQ_DEPTH + 1) * tPIECE + WQ_DEPTH * tWRITE) / 2 + 8
     tPIECE = max(tRC, tRP + max(tRAS, tRCD + (N - 1) * tCCD_L + tRTP))
     tWRITE = max(tRC, tRP + max(tRAS, tRCD + tWR))
-    R      = n * tREF / 2
+    R      = (n * tREF + f * tREFab) / 2
     n      = floor(B / (tREFI / 2)) + 1 + P + Q
+    f      = floor(B / (tREFI / 2)) + 2
 
 The service term S covers the requests accepted ahead of the request once it
 is past the age cap, each taken as a row miss in the request's own bank, and
@@ -401,15 +402,28 @@ count of the largest record, ceil((4 + DIM_LIMIT / 2) / 32), which is 9. The
 8 cycles cover the pick pipeline. The third term is the drain hold.
 
 The refresh term R counts every refresh that covers the request's bank
-within the B cycles. Each costs tREF, which is tRPab + tRFCab for a REFAB and
-tRP + tRFCpb for a REFPB. The bank accrues at most floor(B / (tREFI / 2)) + 1
-refreshes in that window, and its owed count can fall by at most P + Q, the
-postpone limit plus the pull-in limit, so n bounds their number. In
-round-robin mode P + Q is replaced by one, for a refresh that accrued just
-before the window. B is the smallest value that meets these terms. In
-per-bank mode a fallback REFAB that finds the bank at the pull-in floor is
-not paid from its ledger, so the bound holds there only while the manager
-does not fall back.
+within the B cycles. Each costs tREF, which is tREFab = tRPab + tRFCab for a
+REFAB and tRP + tRFCpb for a REFPB. The bank accrues at most
+floor(B / (tREFI / 2)) + 1 refreshes in that window, and its owed count can
+fall by at most P + Q, the postpone limit plus the pull-in limit, so n bounds
+the refreshes paid from its ledger. In round-robin mode P + Q is replaced by
+one, for a refresh that accrued just before the window. B is the smallest
+value that meets these terms.
+
+The term f counts the fallback REFABs of per-bank mode and is zero in the
+other modes. A fallback REFAB that finds the bank at the pull-in floor is not
+paid from its ledger, so these are counted apart, each at the REFAB cost, and
+n is taken at the REFPB cost. Every fallback pays one from each bank above
+the floor. The bank forced for the last fallback in the window owed at most
+P when the window began, and while a bank accrues fewer than P + Q times in
+the window it cannot rise from the floor to P, so that bank was paid by every
+earlier fallback. At most floor(B / (tREFI / 2)) + 1 fallbacks therefore
+precede the last one, whatever the fallback threshold. The bound for per-bank
+mode holds when floor(B / (tREFI / 2)) + 1 is less than P + Q, which the reset
+settings meet with 5 against 16. The ledger does not count such a REFAB
+instead. A device credits at most eight pulled-in refreshes, the largest
+pull-in limit, so at that limit a ledger taken below the floor would show one
+refresh less than the device owes.
 
 A power state adds a term for a request queued through it. The cycles from
 SRE to SRX and from PDE to PDX are not counted in its wait, each SRX adds
@@ -421,13 +435,13 @@ The table below gives the terms for the reset timing table (tPIECE = 68 tCK,
 tWRITE = 58 tCK), the reset SCHED_AGE of 256 and the reset postpone and
 pull-in limits of 8, in engine cycles for the default build.
 
-=================== ======= ======== ======= ======= ====================
-Refresh mode        S       Hold     n       R       B
-=================== ======= ======== ======= ======= ====================
-All-bank            4,074   512      22      3,267   8,109
-Per-bank            4,074   512      21      1,628   6,470
-Round-robin         4,074   512      5       388     5,230
-=================== ======= ======== ======= ======= ====================
+=================== ======= ======== ======= ======= ======= ==============
+Refresh mode        S       Hold     n       f       R       B
+=================== ======= ======== ======= ======= ======= ==============
+All-bank            4,074   512      22      0       3,267   8,109
+Per-bank            4,074   512      21      6       2,519   7,361
+Round-robin         4,074   512      5       0       388     5,230
+=================== ======= ======== ======= ======= ======= ==============
 
 The age of a request stops at 65,535 engine cycles. While B is below that,
 only a power state can hold a request so long (a self-refresh request that
@@ -555,8 +569,22 @@ refresh is disabled owes no exit refresh.
 Writing CTRL.INIT_START runs the INIT_LEN entries of the init table on every
 channel, in order, in slot 0. Each entry's command is issued and the next one
 waits its delay in tCK. STATUS.INIT_DONE is set when every channel has
-finished. No ACT, RD, WR or refresh is issued before that, and the refresh
-ledger starts at zero owed when the sequence ends.
+finished. No ACT, RD or WR is issued before that.
+
+Refresh starts at the last MRW of the table, because the device counts its
+refresh debt from that command (section 7.4). The refresh ledger starts at
+zero owed in the engine cycle in which that MRW is issued, and its intervals
+run from there, so a wait of any length after the last MRW is refreshed as
+idle time after the sequence would be. In the waits of the entries that
+follow the last MRW the refresh manager issues PRE, PREAB, REFPB and REFAB
+under the rules of section 7.4. Power-down and self-refresh are not entered
+before the channel has finished the sequence. An entry whose delay has passed
+comes first. No refresh command is issued while it is due, and it is issued
+no sooner than floor((m + 2) / 2) + 1 engine cycles after the last refresh
+command, where m is the largest of tRP, tRPab, tRRD, tFAW, tRFCab, tRFCpb and
+tpbR2pbR. Refresh can therefore lengthen the sequence. Refresh commands held
+in the table are not paid into the ledger. A table without an MRW starts the
+ledger when the sequence ends.
 
 8. Jobs, ordering and errors
 ============================
@@ -717,13 +745,14 @@ fenced job waits on channel ``c``.
 Per-bank vectors are indexed by the flat bank number ``bg * (NUM_BANKS / 4)
 + ba``. The scheduler offers at most one column command (RD or WR) and one row
 command (ACT or PRE) per cycle. The refresh manager offers one command
-(PRE, PREAB, REFAB, REFPB, SRE, SRX, PDE or PDX) with a forced flag. The
-arbiter grants the offers that are legal in a slot of this cycle, in priority
-order forced refresh, column, row, other refresh, and places them in the two
-slots. Offers granted in one cycle are checked against each other as well as
-against the timers, so no column command is granted to a bank that is
-precharged or refreshed in the same cycle. A grant means the command is issued
-in this cycle.
+(PRE, PREAB, REFAB, REFPB, SRE, SRX, PDE or PDX) with a forced flag, and
+its bank also as a one-hot select (``ref_bank``). The arbiter grants the
+offers that are legal in a slot of this cycle, in priority order forced
+refresh, column, row, other refresh, and places them in the two slots.
+Offers granted in one cycle are checked against each other as well as against
+the timers, so no column command is granted to a bank that is precharged or
+refreshed in the same cycle. A grant means the command is issued in this
+cycle.
 
 The arbiter's ready bits (``rdy_act``, ``rdy_pre``, ``rdy_rd``, ``rdy_wr``,
 ``rdy_refpb`` per bank and ``rdy_refab``) are registered and include every
