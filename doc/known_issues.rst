@@ -77,24 +77,25 @@ No. Item                          Reason and state
 === ============================= =================================================================
 7   400 MHz not met before        ``make synth`` builds against a clock 300 ps shorter than the
     layout                        specification's and reports against the 2,500 ps clock of the
-                                  SDC. The shipped build misses by 203.7 ps over 278 endpoints and
-                                  the one-channel build by 170.4 ps over 235. Before the last
-                                  refresh and drain changes the one-channel build met with 72.3 ps
-                                  to spare and the shipped build missed by 108.0 ps. In the shipped
-                                  build every failing path starts at channel 0's refresh target
-                                  register, whose fan-out of 125 loads takes about 205 ps, and
-                                  ends in the refresh ledger's owed counts (-203.7 ps), the
-                                  arbiter's all-bank legality (-124.1 ps) and the scheduler's bank
-                                  controls (-47.1 ps). In the one-channel build it runs from the
-                                  read capture's tag register through an unbuffered line-index
-                                  decode into the latency unit (-170.4 ps). The refresh target
-                                  now has one register for each of these users. The channel alone,
-                                  built by the rule of ``make synth`` with SYNTH_TOP set to
-                                  evn_channel and the SDC's port delays on its ports, went
-                                  from -131.4 ps (a path from the refresh manager through the
-                                  target's 122-load bank decode into the scheduler) to +53.7 ps
-                                  with no failing endpoint. Both whole builds have not been run
-                                  again, and the read capture's path has had no fix attempt.
+                                  SDC. The one-channel build misses by 38.4 ps over 9 endpoints,
+                                  all in the channel. The worst runs from the refresh manager's
+                                  command kind register through a 92-load net into the refresh
+                                  ledger's owed counts (-38.4 ps). The others run from a read
+                                  queue's bank register, whose 38 loads take about 250 ps, into
+                                  the arbiter's all-bank and self-refresh legality (-35.1 ps). No
+                                  endpoint of the host, address map, reorder buffer, pooling or
+                                  latency units fails, and the nearest is in the fetcher
+                                  (+240.1 ps). The shipped build was last run before the refresh
+                                  target copies, the scheduler changes and the latency change, and
+                                  missed by 203.7 ps over 278 endpoints that all started at
+                                  channel 0's refresh target register. It has not been run on
+                                  the current RTL. The read capture path that failed the
+                                  one-channel build by 170.4 ps (tag register, then the latency
+                                  unit's line-index decode) is closed. The latency unit keeps each
+                                  line index as two registered one-hot halves and clears a
+                                  returned line's flag without reading it first. The channel
+                                  events are registered ahead of the event counters, which took
+                                  the counters off the command grant path.
 7   Engine area                   The shipped build synthesizes to about 1.9 million cells and the
                                   one-channel build to about 1.12 million. The pooling
                                   accumulators and their drain buffer hold about 112,000 bits in
