@@ -8,3 +8,8 @@ rtl/pkg/evn_pkg.sv
 dv/unit/sched/tb_sched.sv
 dv/formal/fv_sched_sva.sv
 dv/formal/fv_bind_sched.sv
+dv/formal/fv_sched_pick_sva.sv
+dv/formal/fv_sched_queue_sva.sv
+dv/formal/fv_sched_order_sva.sv
+dv/formal/fv_bind_sched_pick.sv
+dv/formal/fv_bind_sched_queue.sv
