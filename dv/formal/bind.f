@@ -9,6 +9,7 @@ dv/formal/fv_sched_refresh_sva.sv
 dv/formal/fv_sched_pick_sva.sv
 dv/formal/fv_sched_queue_sva.sv
 dv/formal/fv_sched_order_sva.sv
+dv/formal/fv_sched_bank_sva.sv
 dv/formal/fv_bind_rob.sv
 dv/formal/fv_bind_refresh.sv
 dv/formal/fv_bind_sched.sv
@@ -16,3 +17,4 @@ dv/formal/fv_bind_sched_timers.sv
 dv/formal/fv_bind_sched_refresh.sv
 dv/formal/fv_bind_sched_pick.sv
 dv/formal/fv_bind_sched_queue.sv
+dv/formal/fv_bind_sched_bank.sv

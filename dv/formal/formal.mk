@@ -14,7 +14,8 @@ FORMAL_RUNS  := fv_rob-prove fv_sched-prove_read fv_sched-prove_grants \
                 fv_sched_timers-no_refresh fv_sched-cover fv_rob-bmc \
                 fv_refresh-prove_per_bank fv_refresh-power_all_bank fv_sched-prove_hold \
                 fv_refresh-prove_all_bank fv_refresh-cover fv_sched_refresh-fair_power \
-                fv_sched_pick-prove fv_sched_order-prove fv_sched_queue-read fv_sched_queue-write
+                fv_sched_pick-prove fv_sched_order-prove fv_sched_queue-read fv_sched_queue-write \
+                fv_sched_bank-prove
 
 .PHONY: formal formal-sva $(addprefix formal-,$(FORMAL_RUNS))
 
