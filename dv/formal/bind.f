@@ -10,6 +10,7 @@ dv/formal/fv_sched_pick_sva.sv
 dv/formal/fv_sched_queue_sva.sv
 dv/formal/fv_sched_order_sva.sv
 dv/formal/fv_sched_bank_sva.sv
+dv/formal/fv_sched_hold_sva.sv
 dv/formal/fv_bind_rob.sv
 dv/formal/fv_bind_refresh.sv
 dv/formal/fv_bind_sched.sv
@@ -18,3 +19,4 @@ dv/formal/fv_bind_sched_refresh.sv
 dv/formal/fv_bind_sched_pick.sv
 dv/formal/fv_bind_sched_queue.sv
 dv/formal/fv_bind_sched_bank.sv
+dv/formal/fv_bind_sched_hold.sv

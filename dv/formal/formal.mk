@@ -15,7 +15,7 @@ FORMAL_RUNS  := fv_rob-prove fv_sched-prove_read fv_sched-prove_grants \
                 fv_refresh-prove_per_bank fv_refresh-power_all_bank fv_sched-prove_hold \
                 fv_refresh-prove_all_bank fv_refresh-cover fv_sched_refresh-fair_power \
                 fv_sched_pick-prove fv_sched_order-prove fv_sched_queue-read fv_sched_queue-write \
-                fv_sched_bank-prove
+                fv_sched_bank-prove fv_sched_hold-prove
 
 .PHONY: formal formal-sva $(addprefix formal-,$(FORMAL_RUNS))
 

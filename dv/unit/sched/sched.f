@@ -12,6 +12,8 @@ dv/formal/fv_sched_pick_sva.sv
 dv/formal/fv_sched_queue_sva.sv
 dv/formal/fv_sched_order_sva.sv
 dv/formal/fv_sched_bank_sva.sv
+dv/formal/fv_sched_hold_sva.sv
 dv/formal/fv_bind_sched_pick.sv
 dv/formal/fv_bind_sched_queue.sv
 dv/formal/fv_bind_sched_bank.sv
+dv/formal/fv_bind_sched_hold.sv
