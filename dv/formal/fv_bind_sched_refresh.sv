@@ -19,5 +19,6 @@ bind evn_refresh fv_sched_refresh_sva #(
     .o_bank_force(o_bank_force),
     .i_state     (state_r),
     .i_kind      (kind_r),
-    .i_all       (all_r)
+    .i_all       (all_r),
+    .i_mode      (i_cfg.mode)
 );

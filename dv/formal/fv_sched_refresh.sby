@@ -16,6 +16,8 @@ fair_power: depth 12
 
 [engines]
 smtbmc yices
+forced: smtbmc bitwuzla
+fair: smtbmc bitwuzla
 
 [script]
 forced: read_slang -D SYNTHESIS -D FORMAL evn_pkg.sv evn_refresh_ledger.sv evn_refresh_pick.sv evn_refresh.sv fv_refresh_sva.sv fv_refresh.sv fv_sched_refresh_sva.sv fv_sched_refresh.sv --top fv_sched_refresh -G MODES=2 -G CHECKS=3

@@ -70,7 +70,8 @@ module fv_sched_refresh
       .o_bank_force(u_env.bank_force),
       .i_state     (u_env.u_refresh.state_r),
       .i_kind      (u_env.u_refresh.kind_r),
-      .i_all       (u_env.u_refresh.all_r)
+      .i_all       (u_env.u_refresh.all_r),
+      .i_mode      (i_cfg.mode)
   );
 
   // ==========================================================================
@@ -78,14 +79,20 @@ module fv_sched_refresh
   // ==========================================================================
   // The deadline harness grants only forced offers and exits within
   // GRANT_WAIT cycles. With FAIR every refresh offer is, as the arbiter
-  // does when the scheduler leaves it a slot.
+  // does when the scheduler leaves it a slot. A ready bit may drop between
+  // offers, so the offered cycles of a sequence are counted whether or not
+  // they run on.
+  localparam logic [2:0] STATE_IDLE = 3'd0;
+
   logic [3:0] offer_wait_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       offer_wait_r <= '0;
-    end else begin
-      offer_wait_r <= (u_env.ref_valid && !i_ref_grant) ? offer_wait_r + 1'b1 : '0;
+    end else if (i_ref_grant || u_env.u_refresh.state_r == STATE_IDLE) begin
+      offer_wait_r <= '0;
+    end else if (u_env.ref_valid && offer_wait_r != '1) begin
+      offer_wait_r <= offer_wait_r + 1'b1;
     end
   end
 
@@ -94,5 +101,10 @@ module fv_sched_refresh
       assume (i_ref_grant);
     end
   end
+
+  // The checker's record of the mode is the configuration's
+  ap_mode :
+  assert property (@(posedge i_clk)
+    !i_rst_n || (u_check.mode_r == i_cfg.mode && u_check.kind_mode_r == i_cfg.mode));
 
 endmodule

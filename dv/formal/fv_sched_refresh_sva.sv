@@ -13,14 +13,15 @@ module fv_sched_refresh_sva
     parameter int COUNT_W = 10,
     parameter bit [3:0] CHECKS = 4'b1111
 ) (
-    input logic                 i_clk,
-    input logic                 i_rst_n,
-    input logic [NUM_BANKS-1:0] i_rd_pending,
-    input logic [NUM_BANKS-1:0] i_wr_pending,
-    input logic [NUM_BANKS-1:0] o_bank_force,
-    input logic [          2:0] i_state,
-    input logic [          2:0] i_kind,
-    input logic                 i_all
+    input logic                      i_clk,
+    input logic                      i_rst_n,
+    input logic      [NUM_BANKS-1:0] i_rd_pending,
+    input logic      [NUM_BANKS-1:0] i_wr_pending,
+    input logic      [NUM_BANKS-1:0] o_bank_force,
+    input logic      [          2:0] i_state,
+    input logic      [          2:0] i_kind,
+    input logic                      i_all,
+    input ref_mode_e                 i_mode
 );
 
   // Sequencer states and kinds, as the manager encodes them
@@ -86,8 +87,52 @@ module fv_sched_refresh_sva
   // ==========================================================================
   // Assertions
   // ==========================================================================
+  // ==========================================================================
+  // Sequence kinds
+  // ==========================================================================
+  // Round-robin sequences run only in round-robin mode, and outside all-bank
+  // mode an all-bank sequence is a fallback, an exit refresh or a
+  // self-refresh entry. The kind is chosen in the cycle a sequence leaves
+  // IDLE and is kept through the power states, so it is checked against the
+  // mode of that cycle.
+  localparam logic [2:0] IDLE = 3'd0;
+  localparam logic [2:0] ROUND = 3'd3;
+  localparam logic [2:0] SELF = 3'd4;
+
+  logic      [2:0] state_r;
+  ref_mode_e       mode_r;
+  ref_mode_e       kind_mode_r;
+  ref_mode_e       kind_mode;
+  logic            kind_ok;
+
+  assign kind_mode = (state_r == IDLE && i_state == CLOSE) ? mode_r : kind_mode_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      state_r     <= IDLE;
+      mode_r      <= i_mode;
+      kind_mode_r <= i_mode;
+    end else begin
+      state_r     <= i_state;
+      mode_r      <= i_mode;
+      kind_mode_r <= kind_mode;
+    end
+  end
+
+  always_comb begin
+    kind_ok = 1'b1;
+    if (i_kind == ROUND) begin
+      kind_ok &= (kind_mode == REF_ROUND) && !i_all;
+    end
+    if (i_all && kind_mode != REF_ALL_BANK) begin
+      kind_ok &= i_kind inside {FORCED, SELF};
+    end
+  end
+
 `ifdef FORMAL
   // CHECKS picks the properties of one run
+  ap_kind :
+  assert property (@(posedge i_clk) !i_rst_n || kind_ok);
   if (CHECKS[0]) begin : g_force
     ap_force_time :
     assert property (@(posedge i_clk) !i_rst_n || force_ok);
