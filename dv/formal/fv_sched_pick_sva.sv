@@ -232,7 +232,10 @@ module fv_sched_pick_sva
   // ==========================================================================
   // A burst issues only from a candidate, with the right last flag, writes
   // only under a drain or past the cap and never beside a piece in progress,
-  // and no bank group takes column commands in two cycles running.
+  // and no bank group takes column commands in two cycles running. Row
+  // commands go only to untouched banks, an ACT to a closed one and a PRE to
+  // an open one.
+  logic row_bad;
   logic issue_bad;
 
   always_comb begin
@@ -248,7 +251,11 @@ module fv_sched_pick_sva
           i_wr_bank[g]
       ) == BG_W'(g)) && (i_drain || i_wr_over[g]);
     end
-    issue_bad = (o_rd_issue && !rd_from)
+    row_bad = i_touched[bank_of(o_row)] || ((o_row.cmd == CMD_ACT) && i_open[bank_of(o_row)]) ||
+        ((o_row.cmd == CMD_PRE) && !i_open[bank_of(o_row)]) ||
+        !(o_row.cmd inside {CMD_ACT, CMD_PRE});
+    issue_bad = (o_row_valid && row_bad)
+                || (o_rd_issue && !rd_from)
                 || (o_wr_issue && (!wr_from || i_piece_busy))
                 || (o_col_valid && grant_r && (group_of(bank_of(o_col)) ==
         group_of(grant_bank_r))) || (o_col_valid && i_withhold[bank_of(o_col)] &&
