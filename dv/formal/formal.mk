@@ -7,15 +7,15 @@ FORMAL_OUT   := $(abspath $(BUILD))/formal
 FORMAL_JOBS  ?= 3
 FORMAL_LIMIT ?= 1260
 # Longest runs first, as last measured, so the short ones fill in beside them
-FORMAL_RUNS  := fv_rob-prove fv_sched-prove_read fv_sched-prove_grants \
-                fv_sched_refresh-forced fv_sched_refresh-fair fv_sched-prove_offer \
-                fv_rob-cover fv_sched-prove_write fv_refresh-power_per_bank \
-                fv_rob-reuse_bmc fv_sched_timers-prove fv_rob-reuse \
-                fv_sched_timers-no_refresh fv_sched-cover fv_rob-bmc \
-                fv_refresh-prove_per_bank fv_refresh-power_all_bank fv_sched-prove_hold \
-                fv_refresh-prove_all_bank fv_refresh-cover fv_sched_refresh-fair_power \
-                fv_sched_pick-prove fv_sched_order-prove fv_sched_queue-read fv_sched_queue-write \
-                fv_sched_bank-prove fv_sched_hold-prove
+FORMAL_RUNS  := fv_refresh-prove_per_bank fv_refresh-prove_all_bank fv_rob-prove \
+                fv_sched-prove_read fv_sched-prove_grants fv_sched-prove_offer \
+                fv_sched-prove_write fv_refresh-power_per_bank fv_sched_timers-prove \
+                fv_sched_timers-no_refresh fv_refresh-power_all_bank fv_sched-cover \
+                fv_refresh-cover fv_sched_refresh-fair fv_sched_refresh-forced \
+                fv_rob-reuse_bmc fv_rob-bmc fv_rob-cover fv_rob-reuse fv_sched_pick-prove \
+                fv_sched_queue-read fv_sched_queue-write fv_sched-prove_hold \
+                fv_sched_hold-prove fv_sched_order-prove fv_sched_bank-prove \
+                fv_sched_refresh-fair_power
 
 .PHONY: formal formal-sva $(addprefix formal-,$(FORMAL_RUNS))
 
@@ -25,7 +25,9 @@ FORMAL_RUNS  := fv_rob-prove fv_sched-prove_read fv_sched-prove_grants \
 # Every run must end in PASS. A failed, undecided or timed-out proof and an
 # unreached cover all fail the target, except a run named in the list of
 # known failures, which is reported apart. Each .sby file limits its own
-# runs, and FORMAL_LIMIT stops a run that hangs past that limit.
+# runs, and FORMAL_LIMIT stops a run that hangs past that limit. sby is kept
+# off make's jobserver: under it a run was seen to hang after its summary and
+# runs waited for solver slots, so FORMAL_JOBS bounds the runs instead.
 formal:
 	@mkdir -p $(FORMAL_OUT)
 	@rm -f $(FORMAL_OUT)/*.status
@@ -55,7 +57,8 @@ $(addprefix formal-,$(FORMAL_RUNS)):
 	@run=$(patsubst formal-%,%,$@); proof=$${run%-*}; task=$${run##*-}; \
 	rm -f $(FORMAL_OUT)/$$run.status; \
 	start=$$(date +%s); \
-	( cd $(FORMAL_DIR) && timeout $(FORMAL_LIMIT) sby -f -d $(FORMAL_OUT)/$$run $$proof.sby $$task ) \
+	( cd $(FORMAL_DIR) && timeout $(FORMAL_LIMIT) env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL \
+	    sby -f -d $(FORMAL_OUT)/$$run $$proof.sby $$task ) \
 	  > $(FORMAL_OUT)/$$run.log 2>&1; rc=$$?; \
 	secs=$$(( $$(date +%s) - start )); \
 	if [ $$rc -eq 0 ] && grep -q 'DONE (PASS' $(FORMAL_OUT)/$$run.log; then \
