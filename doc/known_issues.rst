@@ -50,18 +50,22 @@ No. Test or proof                 Reason and state
                                   fill every line once, and fv_rob-reuse_bmc, no failure in 22
                                   steps in a steady stream that reaches the second use of every
                                   line. The properties run as concurrent assertions in every test.
-5   fv_sched-prove_read,          The scheduler's age-cap bound at two banks and four-entry queues
-    fv_sched-prove_write,         is not proved after two attempts. The second attempt split it
-    fv_sched-prove_hold,          into pieces. The command timers' ready-bit bounds and the
-    fv_sched-prove_offer,         power-down times are proved by k-induction (fv_sched_timers,
-    fv_sched-prove_grants,        8 steps, and fv_sched_refresh-fair_power, 12 steps). On the
-    fv_sched_refresh-forced,      current RTL the base cases pass, and the induction steps of the
-    fv_sched_refresh-fair         offer, grants (on the conflict invariant), forced-refresh and
-                                  fairness pieces and of the hold run fail from states not traced
-                                  back to reset, while the read and write runs are undecided at
-                                  their limits. No drain piece was written. The composed bound is
-                                  therefore estimated, not proved. Every piece runs as a
-                                  concurrent assertion in make test.
+5   fv_sched-prove_read,          The scheduler's age-cap bound at two banks and four-entry queues is
+    fv_sched-prove_write,         proved in pieces, not as a whole. Each piece is proved by k-induction
+    fv_sched-prove_hold,          on the module that owns it: the pick stage's offers, the queues'
+    fv_sched-prove_offer,         entries, order and candidates, the age order, the bank state, the
+    fv_sched-prove_grants         drain, drain hold and bank holds, the command timers and the refresh
+                                  holds (make formal, fv_sched_*). They compose into N = 562 cycles past
+                                  the cap without refresh, but four links have no proof: the number of
+                                  other requests' commands that delay the oldest request's ready bit in
+                                  one phase, the arbiter's row grant by the next cycle, that a piece in
+                                  progress keeps its bank open, and that the oldest request waits on no
+                                  dependency. No bounded run of the whole scheduler reaches N. The
+                                  deepest, on the whole-scheduler harness, passed 10 steps in 131 s.
+                                  The five whole-scheduler runs listed here fail as before: their base
+                                  cases pass, and their induction steps fail or are undecided from
+                                  states not traced back to reset. Every piece runs as a concurrent
+                                  assertion in make test.
 === ============================= =================================================================
 
 1.2 Targets and sign-off steps
@@ -170,7 +174,11 @@ No. Item                          Reason and state
 19  Refresh proofs' environment   The refresh proofs hold for two banks, a tREFI of 64 and ready
                                   bits low for at most 3 cycles. Other timing values and bank
                                   counts are covered by simulation only, and the device's own
-                                  refresh-debt check is not modelled in the proofs.
+                                  refresh-debt check is not modelled in the proofs. The force and
+                                  fallback times in every mode (fv_sched_refresh-fair) assume that
+                                  every refresh offer is granted by its second offered cycle, which
+                                  the arbiter does only while the scheduler leaves it a slot. That
+                                  is not proved.
 20  Progress bound limits         The wait bound of section 7.2 holds in per-bank mode only while
                                   the manager does not fall back, because a fallback REFAB that
                                   finds the bank at the pull-in floor is not paid from its ledger.
