@@ -149,7 +149,7 @@ module fv_sched_queue_sva
         end
         for (int j = 0; j < DEPTH; j++) begin
           if (j != e && i_valid[j] && i_elder[e][j]) begin
-            order_bad[e] |= !((i_age[j] > i_age[e]) || (i_age[e] == '1));
+            order_bad[e] |= !((i_age[j] > i_age[e]) || ((i_age[e] == '1) && (i_age[j] == '1)));
           end
         end
       end
