@@ -56,11 +56,11 @@ No. Test or proof                 Reason and state
     fv_sched-prove_offer,         entries, order and candidates, the age order, the bank state, the
     fv_sched-prove_grants         drain, drain hold and bank holds, the command timers and the refresh
                                   holds (make formal, fv_sched_*). They compose into N = 562 cycles past
-                                  the cap without refresh, but four links have no proof: the number of
+                                  the cap without refresh, but three links have no proof: the number of
                                   other requests' commands that delay the oldest request's ready bit in
-                                  one phase, the arbiter's row grant by the next cycle, that a piece in
-                                  progress keeps its bank open, and that the oldest request waits on no
-                                  dependency. No bounded run of the whole scheduler reaches N. The
+                                  one phase, the arbiter's row grant by the next cycle, and that a piece
+                                  in progress keeps its bank open. No bounded run of the whole
+                                  scheduler reaches N. The
                                   deepest, on the whole-scheduler harness, passed 10 steps in 131 s.
                                   The five whole-scheduler runs listed here fail as before: their base
                                   cases pass, and their induction steps fail or are undecided from

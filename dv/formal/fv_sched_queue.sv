@@ -138,13 +138,20 @@ module fv_sched_queue
   logic [OTHER_DEPTH-1:0]                 other_valid_r;
   logic [OTHER_DEPTH-1:0][BANK_IDX_W-1:0] other_bank_r;
   logic [OTHER_DEPTH-1:0][     ROW_W-1:0] other_row_r;
+  logic [OTHER_DEPTH-1:0][     AGE_W-1:0] other_age_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       other_valid_r <= '0;
       other_bank_r  <= '0;
       other_row_r   <= '0;
+      other_age_r   <= '0;
     end else begin
+      for (int o = 0; o < OTHER_DEPTH; o++) begin
+        if (other_valid_r[o] && other_age_r[o] != '1) begin
+          other_age_r[o] <= other_age_r[o] + 1'b1;
+        end
+      end
       if (i_other_pop) begin
         other_valid_r[i_other_pop_idx] <= 1'b0;
       end
@@ -152,6 +159,7 @@ module fv_sched_queue
         other_valid_r[i_other_push_idx] <= 1'b1;
         other_bank_r[i_other_push_idx]  <= i_other_push_bank;
         other_row_r[i_other_push_idx]   <= ROW_W'(i_other_push_row);
+        other_age_r[i_other_push_idx]   <= '0;
       end
     end
   end
@@ -484,6 +492,7 @@ module fv_sched_queue
       .i_other_valid(other_valid_r),
       .i_other_bank (other_bank_r),
       .i_other_row  (other_row_r),
+      .i_other_age  (other_age_r),
       .i_blocking   (i_blocking),
       .i_withhold   (i_withhold),
       .i_rowable    (i_rowable),

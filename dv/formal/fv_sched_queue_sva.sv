@@ -26,6 +26,7 @@ module fv_sched_queue_sva
     input logic [OTHER_DEPTH-1:0]                 i_other_valid,
     input logic [OTHER_DEPTH-1:0][BANK_IDX_W-1:0] i_other_bank,
     input logic [OTHER_DEPTH-1:0][     ROW_W-1:0] i_other_row,
+    input logic [OTHER_DEPTH-1:0][     AGE_W-1:0] i_other_age,
     input logic [      DEPTH-1:0]                 i_blocking,
 
     // First pick stage controls
@@ -105,9 +106,9 @@ module fv_sched_queue_sva
   // Entry invariants
   // ==========================================================================
   // Valid entries are counted, a read has bursts left, the aged flag follows
-  // the age, the hit flag follows the bank state, a dependency names a queued
-  // request of the other queue to the same row, and entries are ordered by
-  // age. A bank group holds at most one piece in progress, and it is a row
+  // the age, the hit flag follows the bank state, a dependency names an older
+  // queued request of the other queue to the same row (a write pushed with a
+  // read counts as older), and entries are ordered by age. A bank group holds at most one piece in progress, and it is a row
   // hit.
   logic [COUNT_W-1:0] valid_count;
   logic               count_bad;
@@ -146,6 +147,10 @@ module fv_sched_queue_sva
           entry_bad[e] |= i_dep[e][o]
                           && !(i_other_valid[o] && (i_other_bank[o] == i_bank[e])
                                && (i_other_row[o] == i_row[e]));
+          entry_bad[e] |= i_dep[e][o]
+                          && !(WRITE ? ((i_other_age[o] > i_age[e])
+                                        || ((i_other_age[o] == '1) && (i_age[e] == '1)))
+                                     : (i_other_age[o] >= i_age[e]));
         end
         for (int j = 0; j < DEPTH; j++) begin
           if (j != e && i_valid[j] && i_elder[e][j]) begin
