@@ -19,22 +19,6 @@ formal`` report them apart from new failures.
 === ============================= =================================================================
 No. Test or proof                 Reason and state
 === ============================= =================================================================
-1   review_t2_drain_repeat        Design review case T2. With the read queue kept full of reads
-                                  past the age cap and the write queue refilled to the high
-                                  watermark in rounds, the first two drains issue no read, but
-                                  every later drain carries 200 to 230 reads before its 32 writes.
-                                  The marking of aged reads at the end of the drain hold is in the
-                                  RTL, and the scheduler's own test of it (sched_drain_repeat)
-                                  passes, so the top-level stimulus and the marking rule disagree
-                                  on when the hold is given again. The cause was not found. No
-                                  read waited past the bound of section 7.2 and every bag matched.
-2   top_hist_wrap_4ch             The queue invariant ``a_conflict`` no longer fires. It took the
-                                  oldest request by age, and ages stop at 65,535 cycles, so it was
-                                  corrected to use the queue's order. The newer offer check
-                                  ``a_offer`` now fires on every channel after the self-refresh
-                                  request with pieces in flight. The test's result checks pass.
-                                  Whether the offer check lacks an exemption for a power state or
-                                  the design holds the oldest request too long was not found.
 3   fv_rob-prove                  In-order, lossless release through an 8-slot reorder buffer is
                                   not proved for every reachable state after two attempts, the
                                   second with local invariants on every pipeline stage. The
@@ -203,7 +187,8 @@ No. Item                          Reason and state
                                   The scheduler checker applies the all-bank figure for the reset
                                   settings to every test, which is looser than the per-bank and
                                   round-robin bounds and stricter than the bound for a longer age
-                                  cap. The 8 cycles of the pick pipeline are an allowance.
+                                  cap. It also takes the exit times of a power state from the reset
+                                  timing table. The 8 cycles of the pick pipeline are an allowance.
                                   top_fallback_age holds every read that is past the age cap when a
                                   fallback REFAB issues, with its bank above the floor, to B with
                                   each refresh costed as a REFAB, 6,476 cycles at its limits of 4
