@@ -42,10 +42,12 @@ bind evn_sched_rdq fv_sched_queue_sva #(
     .o_col_started(o_col_started),
     .o_col_age    (o_col_age),
     .o_col_over   (o_col_over),
+    .o_col_lead   (o_col_lead),
     .o_row_valid  (o_row_valid),
     .o_row_bank   (o_row_bank),
     .o_row_row    (o_row_row),
-    .o_row_age    (o_row_age)
+    .o_row_age    (o_row_age),
+    .o_row_lead   (o_row_lead)
 );
 
 bind evn_sched_wrq fv_sched_queue_sva #(
@@ -88,10 +90,12 @@ bind evn_sched_wrq fv_sched_queue_sva #(
     .o_col_started('0),
     .o_col_age    (o_col_age),
     .o_col_over   (o_col_over),
+    .o_col_lead   (o_col_lead),
     .o_row_valid  (o_row_valid),
     .o_row_bank   (o_row_bank),
     .o_row_row    (o_row_row),
-    .o_row_age    (o_row_age)
+    .o_row_age    (o_row_age),
+    .o_row_lead   (o_row_lead)
 );
 
 bind evn_sched_order fv_sched_order_sva #(

@@ -23,17 +23,20 @@ module fv_sched_pick
     input logic                  i_rd_started,
     input logic [     AGE_W-1:0] i_rd_age,
     input logic                  i_rd_over,
+    input logic                  i_rd_lead,
     input logic                  i_wr_valid,
     input logic [  WQ_IDX_W-1:0] i_wr_idx,
     input logic [BANK_IDX_W-1:0] i_wr_bank,
     input logic [     AGE_W-1:0] i_wr_age,
     input logic                  i_wr_over,
+    input logic                  i_wr_lead,
     input logic                  i_drain,
 
     input logic [7:0]                 i_row_valid,
     input logic [7:0][BANK_IDX_W-1:0] i_row_bank,
     input logic [7:0][     ROW_W-1:0] i_row_row,
     input logic [7:0][     AGE_W-1:0] i_row_age,
+    input logic [7:0]                 i_row_lead,
 
     input logic [NUM_BANKS-1:0] i_open,
     input logic [NUM_BANKS-1:0] i_touched,
@@ -61,11 +64,13 @@ module fv_sched_pick
   logic [3:0]                 rd_started;
   logic [3:0][     AGE_W-1:0] rd_age;
   logic [3:0]                 rd_over;
+  logic [3:0]                 rd_lead;
   logic [3:0]                 wr_valid;
   logic [3:0][  WQ_IDX_W-1:0] wr_idx;
   logic [3:0][BANK_IDX_W-1:0] wr_bank;
   logic [3:0][     AGE_W-1:0] wr_age;
   logic [3:0]                 wr_over;
+  logic [3:0]                 wr_lead;
 
   always_comb begin
     rd_valid      = '0;
@@ -75,11 +80,13 @@ module fv_sched_pick
     rd_started    = '0;
     rd_age        = '0;
     rd_over       = '0;
+    rd_lead       = '0;
     wr_valid      = '0;
     wr_idx        = '0;
     wr_bank       = '0;
     wr_age        = '0;
     wr_over       = '0;
+    wr_lead       = '0;
     rd_valid[0]   = i_rd_valid;
     rd_idx[0]     = i_rd_idx;
     rd_bank[0]    = i_rd_bank;
@@ -87,11 +94,13 @@ module fv_sched_pick
     rd_started[0] = i_rd_started;
     rd_age[0]     = i_rd_age;
     rd_over[0]    = i_rd_over;
+    rd_lead[0]    = i_rd_lead;
     wr_valid[0]   = i_wr_valid;
     wr_idx[0]     = i_wr_idx;
     wr_bank[0]    = i_wr_bank;
     wr_age[0]     = i_wr_age;
     wr_over[0]    = i_wr_over;
+    wr_lead[0]    = i_wr_lead;
   end
 
   logic                      col_valid;
@@ -130,17 +139,20 @@ module fv_sched_pick
       .i_rd_started   (rd_started),
       .i_rd_age       (rd_age),
       .i_rd_over      (rd_over),
+      .i_rd_lead      (rd_lead),
       .i_wr_valid     (wr_valid),
       .i_wr_idx       (wr_idx),
       .i_wr_bank      (wr_bank),
       .i_wr_col       ('0),
       .i_wr_age       (wr_age),
       .i_wr_over      (wr_over),
+      .i_wr_lead      (wr_lead),
       .i_drain        (i_drain),
       .i_row_valid    (i_row_valid),
       .i_row_bank     (i_row_bank),
       .i_row_row      (i_row_row),
       .i_row_age      (i_row_age),
+      .i_row_lead     (i_row_lead),
       .i_open         (i_open),
       .i_touched      (i_touched),
       .i_keep_open    (i_keep_open),

@@ -267,6 +267,8 @@ module fv_sched_queue
   logic [      3:0]                  col_started;
   logic [      3:0][      AGE_W-1:0] col_age;
   logic [      3:0]                  col_over;
+  logic [      3:0]                  col_lead;
+  logic [      3:0]                  row_lead;
   logic [      3:0]                  row_valid;
   logic [      3:0][ BANK_IDX_W-1:0] row_bank;
   logic [      3:0][      ROW_W-1:0] row_row;
@@ -341,10 +343,12 @@ module fv_sched_queue
         .o_col_started  (col_started),
         .o_col_age      (col_age),
         .o_col_over     (col_over),
+        .o_col_lead     (col_lead),
         .o_row_valid    (row_valid),
         .o_row_bank     (row_bank),
         .o_row_row      (row_row),
         .o_row_age      (row_age),
+        .o_row_lead     (row_lead),
         .i_issue        (i_issue),
         .i_issue_idx    (i_issue_idx),
         .i_issue_last   (issue_last),
@@ -437,10 +441,12 @@ module fv_sched_queue
         .o_col_col      (),
         .o_col_age      (col_age),
         .o_col_over     (col_over),
+        .o_col_lead     (col_lead),
         .o_row_valid    (row_valid),
         .o_row_bank     (row_bank),
         .o_row_row      (row_row),
         .o_row_age      (row_age),
+        .o_row_lead     (row_lead),
         .i_data_read    (1'b0),
         .i_data_idx     ('0),
         .i_issue        (i_issue),
@@ -516,10 +522,12 @@ module fv_sched_queue
       .o_col_started(col_started),
       .o_col_age    (col_age),
       .o_col_over   (col_over),
+      .o_col_lead   (col_lead),
       .o_row_valid  (row_valid),
       .o_row_bank   (row_bank),
       .o_row_row    (row_row),
-      .o_row_age    (row_age)
+      .o_row_age    (row_age),
+      .o_row_lead   (row_lead)
   );
 
   // The checker's bank state is the harness's

@@ -56,10 +56,12 @@ module fv_sched_queue_sva
     input logic [3:0]                 o_col_started,
     input logic [3:0][     AGE_W-1:0] o_col_age,
     input logic [3:0]                 o_col_over,
+    input logic [3:0]                 o_col_lead,
     input logic [3:0]                 o_row_valid,
     input logic [3:0][BANK_IDX_W-1:0] o_row_bank,
     input logic [3:0][     ROW_W-1:0] o_row_row,
-    input logic [3:0][     AGE_W-1:0] o_row_age
+    input logic [3:0][     AGE_W-1:0] o_row_age,
+    input logic [3:0]                 o_row_lead
 );
 
   localparam int BA_USED_W = (BANK_IDX_W > BG_W) ? BANK_IDX_W - BG_W : BANK_IDX_W;
@@ -171,6 +173,7 @@ module fv_sched_queue_sva
   // may take a row command. A piece in progress on a withheld bank is offered
   // at the top age.
   logic [DEPTH-1:0] head;
+  logic [DEPTH-1:0] queue_first;
   logic [DEPTH-1:0] eligible;
   logic [DEPTH-1:0] col_ok;
   logic [DEPTH-1:0] row_ok;
@@ -185,6 +188,10 @@ module fv_sched_queue_sva
         older_here |= (j != e) && i_valid[j] && (i_bank[j] == i_bank[e]) && i_elder[e][j];
       end
       head[e] = i_valid[e] && !older_here && i_head_ok[i_bank[e]];
+      queue_first[e] = i_valid[e];
+      for (int j = 0; j < DEPTH; j++) begin
+        queue_first[e] &= !((j != e) && i_valid[j] && i_elder[e][j]);
+      end
       if (WRITE) begin
         eligible[e] = i_valid[e] && !(|i_dep[e]) && (i_drain || i_over[e]);
         col_ok[e] = eligible[e] && i_hit[e] && !i_withhold[i_bank[e]]
@@ -219,6 +226,10 @@ module fv_sched_queue_sva
   logic [3:0]                 exp_col_started;
   logic [3:0][     AGE_W-1:0] exp_col_age;
   logic [3:0]                 exp_col_over;
+  logic [3:0]                 exp_col_lead;
+  logic [3:0]                 exp_row_lead;
+  logic [3:0]                 exp_col_lead_r;
+  logic [3:0]                 exp_row_lead_r;
   logic [3:0]                 exp_row_valid;
   logic [3:0][BANK_IDX_W-1:0] exp_row_bank;
   logic [3:0][     ROW_W-1:0] exp_row_row;
@@ -243,6 +254,8 @@ module fv_sched_queue_sva
     exp_col_started = '0;
     exp_col_age     = '0;
     exp_col_over    = '0;
+    exp_col_lead    = '0;
+    exp_row_lead    = '0;
     exp_row_valid   = '0;
     exp_row_bank    = '0;
     exp_row_row     = '0;
@@ -257,12 +270,15 @@ module fv_sched_queue_sva
         exp_col_age[group_of(i_bank[e])] = (!WRITE && i_started[e] && i_withhold[i_bank[e]]) ? '1 :
             i_age[e];
         exp_col_over[group_of(i_bank[e])] = i_over[e];
+        exp_col_lead[group_of(i_bank[e])] = (!WRITE && i_started[e] && i_withhold[i_bank[e]]) ||
+            (queue_first[e] && i_age[e] == '1);
       end
       if (row_top[e]) begin
         exp_row_valid[group_of(i_bank[e])] = 1'b1;
         exp_row_bank[group_of(i_bank[e])]  = i_bank[e];
         exp_row_row[group_of(i_bank[e])]   = i_row[e];
         exp_row_age[group_of(i_bank[e])]   = i_age[e];
+        exp_row_lead[group_of(i_bank[e])]  = queue_first[e] && i_age[e] == '1;
       end
     end
   end
@@ -275,6 +291,8 @@ module fv_sched_queue_sva
     exp_col_started_r <= exp_col_started;
     exp_col_age_r     <= exp_col_age;
     exp_col_over_r    <= exp_col_over;
+    exp_col_lead_r    <= exp_col_lead;
+    exp_row_lead_r    <= exp_row_lead;
     exp_row_valid_r   <= exp_row_valid;
     exp_row_bank_r    <= exp_row_bank;
     exp_row_row_r     <= exp_row_row;
@@ -290,9 +308,10 @@ module fv_sched_queue_sva
       col_wrong = (o_col_idx[g] != exp_col_idx_r[g]) || (o_col_bank[g] != exp_col_bank_r[g])
                   || (o_col_started[g] != exp_col_started_r[g])
                   || (o_col_age[g] != exp_col_age_r[g]) || (o_col_over[g] != exp_col_over_r[g])
-                  || (!WRITE && (o_col_left[g] != exp_col_left_r[g]));
+                  || (!WRITE && (o_col_left[g] != exp_col_left_r[g]))
+                  || (o_col_lead[g] != exp_col_lead_r[g]);
       row_wrong = (o_row_bank[g] != exp_row_bank_r[g]) || (o_row_row[g] != exp_row_row_r[g])
-                  || (o_row_age[g] != exp_row_age_r[g]);
+                  || (o_row_age[g] != exp_row_age_r[g]) || (o_row_lead[g] != exp_row_lead_r[g]);
       cand_bad[g] = (o_col_valid[g] && (group_of(o_col_bank[g]) != BG_W'(g))) ||
           (o_row_valid[g] && (group_of(o_row_bank[g]) != BG_W'(g)));
       if (live_r) begin
