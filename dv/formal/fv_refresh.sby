@@ -24,6 +24,8 @@ cover: depth 48
 
 [engines]
 smtbmc yices
+prove_per_bank: smtbmc bitwuzla
+power_per_bank: smtbmc bitwuzla
 
 [script]
 prove_all_bank: read_slang -D SYNTHESIS -D FORMAL evn_pkg.sv evn_refresh_ledger.sv evn_refresh_pick.sv evn_refresh.sv fv_refresh_sva.sv fv_refresh.sv --top fv_refresh -G MODES=1
