@@ -91,9 +91,15 @@ No. Item                          Reason and state
                                   arbiter's all-bank legality (-124.1 ps) and the scheduler's bank
                                   controls (-47.1 ps). In the one-channel build it runs from the
                                   read capture's tag register through an unbuffered line-index
-                                  decode into the latency unit (-170.4 ps). These paths have had
-                                  no fix attempt.
-8   Engine area                   The shipped build synthesizes to about 1.9 million cells and the
+                                  decode into the latency unit (-170.4 ps). The refresh target
+                                  now has one register for each of these users. The channel alone,
+                                  built by the rule of ``make synth`` with SYNTH_TOP set to
+                                  evn_channel and the SDC's port delays on its ports, went
+                                  from -131.4 ps (a path from the refresh manager through the
+                                  target's 122-load bank decode into the scheduler) to +53.7 ps
+                                  with no failing endpoint. Both whole builds have not been run
+                                  again, and the read capture's path has had no fix attempt.
+7   Engine area                   The shipped build synthesizes to about 1.9 million cells and the
                                   one-channel build to about 1.12 million. The pooling
                                   accumulators and their drain buffer hold about 112,000 bits in
                                   flops, and each channel's scheduler takes about 220,000 cells.
@@ -181,10 +187,11 @@ No. Item                          Reason and state
                                   every refresh offer is granted by its second offered cycle, which
                                   the arbiter does only while the scheduler leaves it a slot. That
                                   is not proved.
-21  Progress bound limits         The wait bound of section 7.2 holds in per-bank mode only while
-                                  the manager does not fall back, because a fallback REFAB that
-                                  finds the bank at the pull-in floor is not paid from its ledger.
-                                  The scheduler checker applies the all-bank figure for the reset
+20  Progress bound limits         The wait bound of section 7.2 counts the fallback REFABs of
+                                  per-bank mode apart, by an argument that holds while a bank
+                                  accrues fewer than P + Q times within the bound. The reset
+                                  settings meet it, and the term is reasoned, not proved. The
+                                  scheduler checker applies the all-bank figure for the reset
                                   settings to every test, which is looser than the per-bank and
                                   round-robin bounds and stricter than the bound for a longer age
                                   cap. It also takes the exit times of a power state from the reset
@@ -195,13 +202,7 @@ No. Item                          Reason and state
                                   and 2 (5,617 with REFPB costs). In ``make test`` 25 such reads
                                   were seen over 24 fallbacks and the longest wait of any read was
                                   528 cycles.
-22  Exit-refresh assumption       The entry rule for self-refresh assumes that the ledger starts
-                                  less than one tREFI after the last MRW of the init sequence,
-                                  which the specification does not require. A longer init table
-                                  wait would let the device run ahead of the ledger, in all-bank
-                                  mode once it passes about tREFI minus tXSR. The longest wait the
-                                  table allows is item 5.
-23  Simulator restarts under      Under memory pressure the simulator of ``make test`` can restart
+21  Simulator restarts under      Under memory pressure the simulator of ``make test`` can restart
     memory pressure               a run after an internal fault and print that the output before
                                   the restart is not to be trusted. The runs seen ended normally.
 === ============================= =================================================================

@@ -22,6 +22,7 @@ module evn_refresh
     input  logic                                 i_rdy_refab,
     output logic                                 o_ref_valid,
     output phy_cmd_t                             o_ref,
+    output logic     [NUM_BANKS-1:0]             o_ref_bank,
     output logic                                 o_ref_forced,
     input  logic                                 i_ref_grant,
     output logic     [NUM_BANKS-1:0]             o_act_block,
@@ -38,7 +39,6 @@ module evn_refresh
   localparam int BA_USED_W = (BANK_IDX_W > BG_W) ? BANK_IDX_W - BG_W : 1;
   localparam int BANK_FULL_W = BG_W + BA_USED_W;
   localparam int LEVEL_W = OWED_W + 2;
-  localparam int IDLE_W = 16;
   localparam int COUNT_W = BANK_IDX_W + 1;
   localparam int SETTLE = 2;
   localparam int FORCE_BOUND = 512;
@@ -79,7 +79,6 @@ module evn_refresh
     logic [BANK_IDX_W-1:0] bank;
     bank       = '0;
     open_nxt   = open_r;
-    paid       = '0;
     self_enter = 1'b0;
     self_exit  = 1'b0;
     for (int s = 0; s < 2; s++) begin
@@ -94,8 +93,6 @@ module evn_refresh
             end
           end
           CMD_PREAB, CMD_RESET: open_nxt = '0;
-          CMD_REFPB: paid[bank] = 1'b1;
-          CMD_REFAB: paid = '1;
           CMD_SRE: self_enter = 1'b1;
           CMD_SRX: self_exit = 1'b1;
           default: begin
@@ -166,7 +163,6 @@ module evn_refresh
   logic exit_owed_r;
   logic refab_issued;
 
-  assign refab_issued = (paid == '1);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || !run) begin
@@ -183,24 +179,16 @@ module evn_refresh
   // ==========================================================================
   level_t                 force_level;
   level_t                 floor_level;
-  level_t                 exit_level;
-  level_t                 enter_level;
   logic   [NUM_BANKS-1:0] forced_r;
   logic   [NUM_BANKS-1:0] due_r;
   logic   [NUM_BANKS-1:0] pull_r;
-  logic   [NUM_BANKS-1:0] high_r;
   logic                   accrue_r;
   logic                   fallback_r;
-  logic                   power_ok_r;
-  logic                   self_ok_r;
-  logic                   power_exit_r;
   logic   [  COUNT_W-1:0] forced_count;
 
   assign force_level = (i_cfg.postpone_limit == '0) ? level_t'(1)
                        : level_t'({1'b0, i_cfg.postpone_limit});
   assign floor_level = -level_t'({1'b0, i_cfg.pullin_limit});
-  assign exit_level = level_t'({1'b0, i_cfg.postpone_limit}) - level_t'(1);
-  assign enter_level = level_t'({1'b0, i_cfg.postpone_limit}) - level_t'(2);
 
   always_comb begin
     forced_count = '0;
@@ -211,86 +199,61 @@ module evn_refresh
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      forced_r     <= '0;
-      due_r        <= '0;
-      pull_r       <= '0;
-      high_r       <= '0;
-      accrue_r     <= 1'b0;
-      fallback_r   <= 1'b0;
-      power_ok_r   <= 1'b0;
-      self_ok_r    <= 1'b0;
-      power_exit_r <= 1'b0;
+      forced_r   <= '0;
+      due_r      <= '0;
+      pull_r     <= '0;
+      accrue_r   <= 1'b0;
+      fallback_r <= 1'b0;
     end else begin
-      logic all_low;
-      logic self_low;
-      logic any_high;
-      all_low  = 1'b1;
-      self_low = 1'b1;
-      any_high = 1'b0;
       for (int b = 0; b < NUM_BANKS; b++) begin
-        logic at_entry;
-        logic over_entry;
-        at_entry   = level_t'(owed[b]) >= enter_level;
-        over_entry = level_t'(owed[b]) > enter_level;
         forced_r[b] <= run && (level_t'(owed[b]) >= force_level);
         due_r[b]    <= run && (level_t'(owed[b]) >= level_t'(1));
         pull_r[b]   <= run && (level_t'(owed[b]) > floor_level);
-        high_r[b]   <= run && (behind[b] ? at_entry : over_entry);
-        all_low  = all_low && !over_entry;
-        self_low = self_low && !(behind[b] ? at_entry : over_entry);
-        any_high = any_high || (level_t'(owed[b]) >= exit_level);
       end
-      fallback_r   <= run && (mode_all ? (forced_count != '0)
-                                       : (32'(forced_count) > 32'(i_cfg.fallback_threshold)));
-      power_ok_r <= run && all_low && (forced_count == '0);
-      self_ok_r <= run && self_low && (forced_count == '0);
-      power_exit_r <= any_high;
+      fallback_r <= run && (mode_all ? (forced_count != '0)
+                                     : (32'(forced_count) > 32'(i_cfg.fallback_threshold)));
       accrue_r <= |accrue;
     end
   end
 
   // ==========================================================================
-  // Idle time and self-refresh request
+  // Power-state conditions
   // ==========================================================================
-  logic [IDLE_W-1:0] idle_r;
-  logic              self_req;
-  logic              self_req_r;
-  logic              request_r;
-  logic              self_reach;
-  logic              self_go_r;
-  logic              work;
+  logic [NUM_BANKS-1:0] high;
+  logic                 self_ok;
+  logic                 power_exit;
+  logic                 self_req;
+  logic                 request;
+  logic                 self_go;
+  logic                 want_down;
+  logic                 work;
 
   assign work = (|i_rd_pending) || (|i_wr_pending) || i_drain;
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      idle_r <= '0;
-    end else if (work || !run) begin
-      idle_r <= '0;
-    end else if (idle_r != '1) begin
-      idle_r <= idle_r + IDLE_W'(1);
-    end
-  end
-
-  // Entry needs every bank at or below the postpone limit less two, and a
-  // bank behind its accrual one lower, which the pull-in floor rules out when
-  // the two limits add up to less than two, or three in per-bank modes. Such
-  // a request is not served, so it must not hold refreshes back.
-  assign self_req = i_cfg.sr_request || ((i_cfg.sr_idle != '0) && (idle_r >= i_cfg.sr_idle));
-  assign self_reach = ({1'b0, i_cfg.postpone_limit} + {1'b0, i_cfg.pullin_limit})
-                      >= (mode_all ? (LIMIT_W + 1)'(2) : (LIMIT_W + 1)'(3));
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      self_req_r <= 1'b0;
-      request_r  <= 1'b0;
-      self_go_r  <= 1'b0;
-    end else begin
-      self_req_r <= self_req;
-      request_r  <= i_cfg.sr_request;
-      self_go_r  <= self_req && self_reach;
-    end
-  end
+  evn_refresh_power #(
+      .NUM_BANKS(NUM_BANKS)
+  ) u_power (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_postpone   (i_cfg.postpone_limit),
+      .i_pullin     (i_cfg.pullin_limit),
+      .i_pd_idle    (i_cfg.pd_idle),
+      .i_sr_idle    (i_cfg.sr_idle),
+      .i_sr_request (i_cfg.sr_request),
+      .i_run        (run),
+      .i_mode_all   (mode_all),
+      .i_work       (work),
+      .i_forced_none(forced_count == '0),
+      .i_owed       (owed),
+      .i_behind     (behind),
+      .o_high       (high),
+      .o_self_ok    (self_ok),
+      .o_power_exit (power_exit),
+      .o_self_req   (self_req),
+      .o_request    (request),
+      .o_self_go    (self_go),
+      .o_want_down  (want_down)
+  );
 
   // ==========================================================================
   // Bank pick, registered
@@ -314,7 +277,7 @@ module evn_refresh
     logic [NUM_BANKS-1:0] pull_free;
     due_free = due_r & ~i_rd_pending & ~(i_drain ? i_wr_pending : '0);
     pull_free = pull_r & ~i_rd_pending & ~i_wr_pending & ((i_cfg.pullin_limit != '0) ? '1 : '0);
-    candidate = self_go_r ? high_r : (due_free | pull_free);
+    candidate = self_go ? high : (due_free | pull_free);
     forced_candidate = forced_r;
   end
 
@@ -361,6 +324,11 @@ module evn_refresh
   logic                        all_nxt;
   logic       [BANK_IDX_W-1:0] target_r;
   logic       [BANK_IDX_W-1:0] target_nxt;
+  logic       [ NUM_BANKS-1:0] target_hot_r;
+  logic       [ NUM_BANKS-1:0] target_hot_nxt;
+  logic       [ NUM_BANKS-1:0] ref_bank_r;
+  logic       [ NUM_BANKS-1:0] seq_mask_r;
+  logic       [ NUM_BANKS-1:0] seq_mask_nxt;
   logic                        closing_r;
   logic                        closing_nxt;
   logic       [           1:0] settle_r;
@@ -370,7 +338,6 @@ module evn_refresh
   logic                        catch_r;
   logic                        start_forced;
   logic                        want_self;
-  logic                        want_down;
   logic                        abort;
   logic                        any_forced;
   logic                        any_due;
@@ -383,8 +350,7 @@ module evn_refresh
   assign all_pull = &pull_r;
   assign any_open = |open_r;
   assign any_busy = |i_bank_busy;
-  assign want_self = self_ok_r && self_go_r;
-  assign want_down = power_ok_r && !self_go_r && (i_cfg.pd_idle != '0) && (idle_r >= i_cfg.pd_idle);
+  assign want_self = self_ok && self_go;
 
   // A sequence that was not forced gives way to new work until its PRE or
   // PREAB has gone out, and also to any bank that has become forced. It gives
@@ -395,19 +361,19 @@ module evn_refresh
     abort = 1'b0;
     if (!closing_r) begin
       unique case (kind_r)
-        KIND_DUE:  abort = all_r ? (|i_rd_pending) : i_rd_pending[target_r];
-        KIND_PULL: abort = all_r ? work : (i_rd_pending[target_r] || i_wr_pending[target_r]);
-        KIND_PREP: abort = !self_go_r || (any_forced && !all_r && !forced_r[target_r]);
+        KIND_DUE:  abort = all_r ? (|i_rd_pending) : |(i_rd_pending & target_hot_r);
+        KIND_PULL: abort = all_r ? work : |((i_rd_pending | i_wr_pending) & target_hot_r);
+        KIND_PREP: abort = !self_go || (any_forced && !all_r && !(|(forced_r & target_hot_r)));
         default:   abort = 1'b0;
       endcase
       if (kind_r inside {KIND_DUE, KIND_PULL} && any_forced) begin
         abort = 1'b1;
       end
     end
-    if (kind_r inside {KIND_DUE, KIND_PULL, KIND_ROUND} && self_go_r) begin
+    if (kind_r inside {KIND_DUE, KIND_PULL, KIND_ROUND} && self_go) begin
       abort = 1'b1;
     end
-    if (kind_r == KIND_SELF && (!want_self || (work && !request_r))) begin
+    if (kind_r == KIND_SELF && (!want_self || (work && !request))) begin
       abort = 1'b1;
     end
   end
@@ -443,16 +409,16 @@ module evn_refresh
           all_nxt      = 1'b0;
           target_nxt   = forced_pick_r;
           start_forced = 1'b1;
-        end else if (self_go_r) begin
+        end else if (self_go) begin
           // Self-refresh first: only banks above the entry level are paid.
           // A forced bank waits here one cycle for its registered pick.
           if (any_forced) begin
             state_nxt = REF_IDLE;
-          end else if (mode_all && (|high_r)) begin
+          end else if (mode_all && (|high)) begin
             state_nxt = REF_CLOSE;
             kind_nxt  = KIND_PREP;
             all_nxt   = 1'b1;
-          end else if (!mode_all && pick_valid_r && high_r[pick_r]) begin
+          end else if (!mode_all && pick_valid_r && high[pick_r]) begin
             state_nxt  = REF_CLOSE;
             kind_nxt   = KIND_PREP;
             all_nxt    = 1'b0;
@@ -499,7 +465,7 @@ module evn_refresh
             closing_nxt = 1'b1;
           end
         end else begin
-          if (!open_r[target_r]) begin
+          if (!(|(open_r & target_hot_r))) begin
             state_nxt = REF_ISSUE;
           end else if (i_ref_grant) begin
             state_nxt   = REF_ISSUE;
@@ -522,7 +488,7 @@ module evn_refresh
               round_nxt = round_r + BANK_IDX_W'(1);
             end
           end
-        end else if (all_r ? any_open : open_r[target_r]) begin
+        end else if (all_r ? any_open : |(open_r & target_hot_r)) begin
           // An activate that was already under way when the block went up
           // reopened a bank, so it is closed again.
           state_nxt = REF_CLOSE;
@@ -580,21 +546,27 @@ module evn_refresh
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      state_r   <= REF_IDLE;
-      kind_r    <= KIND_DUE;
-      all_r     <= 1'b0;
-      target_r  <= '0;
-      closing_r <= 1'b0;
-      settle_r  <= '0;
-      round_r   <= '0;
+      state_r      <= REF_IDLE;
+      kind_r       <= KIND_DUE;
+      all_r        <= 1'b0;
+      target_r     <= '0;
+      target_hot_r <= NUM_BANKS'(1);
+      ref_bank_r   <= NUM_BANKS'(1);
+      seq_mask_r   <= '0;
+      closing_r    <= 1'b0;
+      settle_r     <= '0;
+      round_r      <= '0;
     end else begin
-      state_r   <= state_nxt;
-      kind_r    <= kind_nxt;
-      all_r     <= all_nxt;
-      target_r  <= target_nxt;
-      closing_r <= closing_nxt;
-      settle_r  <= settle_nxt;
-      round_r   <= round_nxt;
+      state_r      <= state_nxt;
+      kind_r       <= kind_nxt;
+      all_r        <= all_nxt;
+      target_r     <= target_nxt;
+      target_hot_r <= target_hot_nxt;
+      ref_bank_r   <= target_hot_nxt;
+      seq_mask_r   <= seq_mask_nxt;
+      closing_r    <= closing_nxt;
+      settle_r     <= settle_nxt;
+      round_r      <= round_nxt;
     end
   end
 
@@ -604,8 +576,8 @@ module evn_refresh
   logic pd_exit;
   logic sr_exit;
 
-  assign pd_exit = work || power_exit_r || self_go_r || !run;
-  assign sr_exit = !self_req_r;
+  assign pd_exit = work || power_exit || self_go || !run;
+  assign sr_exit = !self_req;
 
   logic [BANK_FULL_W-1:0] target_full;
 
@@ -626,7 +598,7 @@ module evn_refresh
           o_ref_valid = any_open && !any_busy;
         end else begin
           o_ref.cmd   = CMD_PRE;
-          o_ref_valid = open_r[target_r] && !i_bank_busy[target_r];
+          o_ref_valid = |(open_r & ~i_bank_busy & target_hot_r);
         end
       end
       REF_ISSUE: begin
@@ -637,13 +609,13 @@ module evn_refresh
           // ledger is held from the next cycle on and must stay at the
           // entry level.
           o_ref.cmd   = CMD_SRE;
-          o_ref_valid = !any_open && self_ok_r && !accrue_r && !(|accrue);
+          o_ref_valid = !any_open && self_ok && !accrue_r && !(|accrue);
         end else if (all_r) begin
           o_ref.cmd   = CMD_REFAB;
           o_ref_valid = i_rdy_refab;
         end else begin
           o_ref.cmd   = CMD_REFPB;
-          o_ref_valid = i_rdy_refpb[target_r] && !open_r[target_r];
+          o_ref_valid = |(i_rdy_refpb & ~open_r & target_hot_r);
         end
       end
       REF_PD_ENTR: begin
@@ -672,24 +644,35 @@ module evn_refresh
   assign o_ref_forced = (state_r inside {REF_CLOSE, REF_ISSUE})
                         && ((kind_r == KIND_FORCED) || any_forced);
 
+  // The ledger is paid from this grant rather than from the issue broadcast,
+  // so that the bank reaches it from a register and not through the
+  // arbiter's slot select. Refresh commands of the init table are not paid.
+  logic refresh_offer;
+
+  assign refresh_offer = (state_r == REF_ISSUE) && (kind_r != KIND_SELF);
+  assign refab_issued  = i_ref_grant && refresh_offer && all_r;
+  assign paid          = refab_issued ? '1 : ((i_ref_grant && refresh_offer) ? target_hot_r : '0);
+
   // ==========================================================================
   // Activate block and force
   // ==========================================================================
+  // The bank of a sequence has one register for each user: target_r for the
+  // offer's fields, ref_bank_r for the arbiter's legality, target_hot_r for
+  // the manager itself and seq_mask_r for the scheduler. A single register
+  // drove about 125 loads and missed the clock.
   logic [NUM_BANKS-1:0] seq_mask;
-  logic                 seq_active;
-
-  assign seq_active = state_r inside {REF_CLOSE, REF_ISSUE};
 
   always_comb begin
-    seq_mask = '0;
-    if (seq_active) begin
-      if (all_r) begin
-        seq_mask = '1;
-      end else begin
-        seq_mask[target_r] = 1'b1;
-      end
+    target_hot_nxt = '0;
+    target_hot_nxt[target_nxt] = 1'b1;
+    seq_mask_nxt = '0;
+    if (state_nxt inside {REF_CLOSE, REF_ISSUE}) begin
+      seq_mask_nxt = all_nxt ? '1 : target_hot_nxt;
     end
   end
+
+  assign seq_mask = seq_mask_r;
+  assign o_ref_bank = ref_bank_r;
 
   // The exit block is raised in self-refresh already, so that no activate
   // can go out in the cycle after SRX.
@@ -770,6 +753,12 @@ module evn_refresh
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_ref_valid |-> state_r inside {REF_CLOSE, REF_ISSUE, REF_PD_ENTR, REF_PD, REF_SR});
 
+  // the copies of the sequence bank agree
+  a_bank_copies :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    target_hot_r == NUM_BANKS'(1) << target_r && ref_bank_r == target_hot_r
+      && seq_mask_r == ((state_r inside {REF_CLOSE, REF_ISSUE}) ? (all_r ? '1 : target_hot_r) : '0));
+
   // grants only answer offers
   a_grant_offer :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_ref_grant |-> o_ref_valid);
@@ -795,10 +784,15 @@ module evn_refresh
     level_expected_r |-> owed == {NUM_BANKS{owed[0]}});
 
   // power states against the ledger as it stands
-  logic                 over_entry_now;
-  logic [NUM_BANKS-1:0] self_over_now;
-  logic                 high_now;
-  logic                 forced_now;
+  level_t                 exit_level;
+  level_t                 enter_level;
+  logic                   over_entry_now;
+  logic   [NUM_BANKS-1:0] self_over_now;
+  logic                   high_now;
+  logic                   forced_now;
+
+  assign exit_level  = level_t'({1'b0, i_cfg.postpone_limit}) - level_t'(1);
+  assign enter_level = level_t'({1'b0, i_cfg.postpone_limit}) - level_t'(2);
 
   always_comb begin
     over_entry_now = 1'b0;
@@ -832,7 +826,7 @@ module evn_refresh
   // power-down exit offered on work and on a self-refresh request
   a_pdx_work :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    state_r == REF_PD && (work || self_go_r) |-> o_ref_valid && o_ref.cmd == CMD_PDX);
+    state_r == REF_PD && (work || self_go) |-> o_ref_valid && o_ref.cmd == CMD_PDX);
 
   // the ledger is held only in self-refresh
   a_pd_accrue :
@@ -843,7 +837,7 @@ module evn_refresh
   a_self_first :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     state_r == REF_IDLE && state_nxt == REF_CLOSE
-    && kind_nxt inside {KIND_DUE, KIND_PULL, KIND_ROUND} |-> !self_go_r);
+    && kind_nxt inside {KIND_DUE, KIND_PULL, KIND_ROUND} |-> !self_go);
 
   // the exit refresh comes before every other refresh and power command
   a_exit_first :
