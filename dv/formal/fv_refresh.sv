@@ -79,6 +79,7 @@ module fv_refresh
       .i_cfg         (cfg),
       .i_trefi       (trefi),
       .i_init_done   (i_init_done),
+      .i_seq_done    (i_init_done),
       .i_rd_pending  (rd_pending),
       .i_wr_pending  (wr_pending),
       .i_drain       (i_drain),

@@ -15,6 +15,7 @@ module evn_refresh_power
     input  logic        [         15:0]             i_sr_idle,
     input  logic                                    i_sr_request,
     input  logic                                    i_run,
+    input  logic                                    i_seq_done,
     input  logic                                    i_mode_all,
     input  logic                                    i_work,
     input  logic                                    i_forced_none,
@@ -106,11 +107,15 @@ module evn_refresh_power
     end else begin
       o_self_req <= self_req;
       o_request  <= i_sr_request;
-      o_self_go  <= self_req && self_reach;
+      o_self_go  <= self_req && self_reach && i_seq_done;
     end
   end
 
-  assign o_want_down = power_ok_r && !o_self_go && (i_pd_idle != '0) && (idle_r >= i_pd_idle);
+  // Refresh runs in the waits of the init sequence, where no power command
+  // can be issued. Both requests are held off until the sequence ends, so
+  // that neither withholds a due refresh nor leaves an entry pending there.
+  assign o_want_down = power_ok_r && !o_self_go && i_seq_done
+                       && (i_pd_idle != '0) && (idle_r >= i_pd_idle);
 
   // ==========================================================================
   // Assertions

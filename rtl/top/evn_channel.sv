@@ -159,6 +159,7 @@ module evn_channel
       .i_cfg         (cfg.refresh),
       .i_trefi       (cfg.timing[T_REFI]),
       .i_init_done   (ref_run),
+      .i_seq_done    (o_init_done),
       .i_rd_pending  (rd_pending),
       .i_wr_pending  (wr_pending),
       .i_drain       (drain),
