@@ -588,7 +588,8 @@ run from there, so a wait of any length after the last MRW is refreshed as
 idle time after the sequence would be. In every wait from the last MRW on,
 that MRW's own delay included, the refresh manager issues PRE, PREAB, REFPB and REFAB
 under the rules of section 7.4. Power-down and self-refresh are not entered
-before the channel has finished the sequence. An entry whose delay has passed
+before the channel has finished the sequence, and until then a self-refresh
+request holds back no refresh. An entry whose delay has passed
 comes first. No refresh command is issued while it is due, and it is issued
 no sooner than floor((m + 2) / 2) + 1 engine cycles after the last refresh
 command, where m is the largest of tRP, tRPab, tRRD, tFAW, tRFCab, tRFCpb and

@@ -39,17 +39,6 @@ No. Test or proof                 Reason and state
                                   their limits. No drain piece was written. The composed bound is
                                   therefore estimated, not proved. Every piece runs as a
                                   concurrent assertion in make test.
-5   top_init_wait_4ch             The last MRW of the init table carries the largest delay of its
-                                  field, 65,535 tCK, and self-refresh is requested before the
-                                  sequence runs. The device counts refresh lag from that MRW, so at
-                                  the reset tREFI of 3,120 tCK every bank of every channel owes 21
-                                  refreshes when the sequence ends, and the first command after it,
-                                  the SRE, meets that debt. The device flags every bank in all-bank
-                                  and per-bank mode and the largest debt reaches 22. Section 7.5
-                                  forbids any refresh before the sequence ends, so every wait after
-                                  the last MRW longer than eight tREFI misses the deadline whatever
-                                  the refresh manager does, and a fix needs a rule in the
-                                  specification as well as in the design.
 6   review_t5_rr_behind           Design review case T5 with the order at the next bank to accrue.
                                   Round-robin mode, postpone 3, pull-in 0, power-down entered after
                                   the REFPB of bank 11 and self-refresh requested just after bank 8
@@ -178,7 +167,9 @@ No. Item                          Reason and state
 20  Refresh proofs' environment   The refresh proofs hold for two banks, a tREFI of 64 and ready
                                   bits low for at most 3 cycles. Other timing values and bank
                                   counts are covered by simulation only, and the device's own
-                                  refresh-debt check is not modelled in the proofs.
+                                  refresh-debt check is not modelled in the proofs. The proofs
+                                  start refresh and end the init sequence together, so refresh in
+                                  the init waits is checked by top_init_wait_4ch alone.
 20  Progress bound limits         The wait bound of section 7.2 counts the fallback REFABs of
                                   per-bank mode apart, by an argument that holds while a bank
                                   accrues fewer than P + Q times within the bound. The reset
