@@ -27,29 +27,22 @@ No. Test or proof                 Reason and state
                                   fill every line once, and fv_rob-reuse_bmc, no failure in 22
                                   steps in a steady stream that reaches the second use of every
                                   line. The properties run as concurrent assertions in every test.
-4   fv_sched-prove_read,          The scheduler's age-cap bound at two banks and four-entry queues
-    fv_sched-prove_write,         is not proved after two attempts. The second attempt split it
-    fv_sched-prove_hold,          into pieces. The command timers' ready-bit bounds and the
-    fv_sched-prove_offer,         power-down times are proved by k-induction (fv_sched_timers,
-    fv_sched-prove_grants,        8 steps, and fv_sched_refresh-fair_power, 12 steps). On the
-    fv_sched_refresh-forced,      current RTL the base cases pass, and the induction steps of the
-    fv_sched_refresh-fair         offer, grants (on the conflict invariant), forced-refresh and
-                                  fairness pieces and of the hold run fail from states not traced
-                                  back to reset, while the read and write runs are undecided at
-                                  their limits. No drain piece was written. The composed bound is
-                                  therefore estimated, not proved. Every piece runs as a
-                                  concurrent assertion in make test.
-5   top_init_wait_4ch             The last MRW of the init table carries the largest delay of its
-                                  field, 65,535 tCK, and self-refresh is requested before the
-                                  sequence runs. The device counts refresh lag from that MRW, so at
-                                  the reset tREFI of 3,120 tCK every bank of every channel owes 21
-                                  refreshes when the sequence ends, and the first command after it,
-                                  the SRE, meets that debt. The device flags every bank in all-bank
-                                  and per-bank mode and the largest debt reaches 22. Section 7.5
-                                  forbids any refresh before the sequence ends, so every wait after
-                                  the last MRW longer than eight tREFI misses the deadline whatever
-                                  the refresh manager does, and a fix needs a rule in the
-                                  specification as well as in the design.
+4   fv_sched-prove_read,          The scheduler's age-cap bound at two banks and four-entry queues is
+    fv_sched-prove_write,         proved in pieces, not as a whole. Each piece is proved by k-induction
+    fv_sched-prove_hold,          on the module that owns it: the pick stage's offers, the queues'
+    fv_sched-prove_offer,         entries, order and candidates, the age order, the bank state, the
+    fv_sched-prove_grants         drain, drain hold and bank holds, the command timers and the refresh
+                                  holds (make formal, fv_sched_*). They compose into N = 562 cycles past
+                                  the cap without refresh, but three links have no proof: the number of
+                                  other requests' commands that delay the oldest request's ready bit in
+                                  one phase, the arbiter's row grant by the next cycle, and that a piece
+                                  in progress keeps its bank open. No bounded run of the whole
+                                  scheduler reaches N. The deepest, on the whole-scheduler harness,
+                                  passed 10 steps in 131 s.
+                                  The five whole-scheduler runs listed here fail as before: their base
+                                  cases pass, and their induction steps fail or are undecided from
+                                  states not traced back to reset. Every piece runs as a concurrent
+                                  assertion in make test.
 6   review_t5_rr_behind           Design review case T5 with the order at the next bank to accrue.
                                   Round-robin mode, postpone 3, pull-in 0, power-down entered after
                                   the REFPB of bank 11 and self-refresh requested just after bank 8
@@ -77,24 +70,25 @@ No. Item                          Reason and state
 === ============================= =================================================================
 7   400 MHz not met before        ``make synth`` builds against a clock 300 ps shorter than the
     layout                        specification's and reports against the 2,500 ps clock of the
-                                  SDC. The shipped build misses by 203.7 ps over 278 endpoints and
-                                  the one-channel build by 170.4 ps over 235. Before the last
-                                  refresh and drain changes the one-channel build met with 72.3 ps
-                                  to spare and the shipped build missed by 108.0 ps. In the shipped
-                                  build every failing path starts at channel 0's refresh target
-                                  register, whose fan-out of 125 loads takes about 205 ps, and
-                                  ends in the refresh ledger's owed counts (-203.7 ps), the
-                                  arbiter's all-bank legality (-124.1 ps) and the scheduler's bank
-                                  controls (-47.1 ps). In the one-channel build it runs from the
-                                  read capture's tag register through an unbuffered line-index
-                                  decode into the latency unit (-170.4 ps). The refresh target
-                                  now has one register for each of these users. The channel alone,
-                                  built by the rule of ``make synth`` with SYNTH_TOP set to
-                                  evn_channel and the SDC's port delays on its ports, went
-                                  from -131.4 ps (a path from the refresh manager through the
-                                  target's 122-load bank decode into the scheduler) to +53.7 ps
-                                  with no failing endpoint. Both whole builds have not been run
-                                  again, and the read capture's path has had no fix attempt.
+                                  SDC. The one-channel build misses by 38.4 ps over 9 endpoints,
+                                  all in the channel. The worst runs from the refresh manager's
+                                  command kind register through a 92-load net into the refresh
+                                  ledger's owed counts (-38.4 ps). The others run from a read
+                                  queue's bank register, whose 38 loads take about 250 ps, into
+                                  the arbiter's all-bank and self-refresh legality (-35.1 ps). No
+                                  endpoint of the host, address map, reorder buffer, pooling or
+                                  latency units fails, and the nearest is in the fetcher
+                                  (+240.1 ps). The shipped build was last run before the refresh
+                                  target copies, the scheduler changes and the latency change, and
+                                  missed by 203.7 ps over 278 endpoints that all started at
+                                  channel 0's refresh target register. It has not been run on
+                                  the current RTL. The read capture path that failed the
+                                  one-channel build by 170.4 ps (tag register, then the latency
+                                  unit's line-index decode) is closed. The latency unit keeps each
+                                  line index as two registered one-hot halves and clears a
+                                  returned line's flag without reading it first. The channel
+                                  events are registered ahead of the event counters, which took
+                                  the counters off the command grant path.
 7   Engine area                   The shipped build synthesizes to about 1.9 million cells and the
                                   one-channel build to about 1.12 million. The pooling
                                   accumulators and their drain buffer hold about 112,000 bits in
@@ -121,25 +115,25 @@ No. Item                          Reason and state
                                   has not been laid out on the RTL that ships. The top level has
                                   no logic of its own at one channel (one AND gate of the init
                                   flags), so it has no block.
-10  Coverage not in CI            ``make coverage`` has not run over the whole coverage list. The
-                                  reset tests that failed only under Verilator now pass there (the
-                                  testbench waits until every bus model sees the reset release),
-                                  and the long performance runs are left out of the list by name.
-                                  The last figures are from a partial run of 37 tests at the older
-                                  settings (97.0% of lines, 91.8% of branches). The cover points of
-                                  idle self-refresh entry with refreshes owed and of a gather that
-                                  returns the old record of a racing update now have tests
-                                  (top_sr_idle_owed_4ch, top_race_old_4ch) but are not measured.
-11  CI time                       Stage and test times are printed. The simulator of ``make test``
-                                  keeps no compiled image that a later call can run again, and a
-                                  top-level compile takes 1.4 to 2.3 s, so each test still compiles
-                                  its own build. The 45-minute figure with coverage included was
-                                  not measured, because coverage is not in CI. A clean-clone run of
-                                  .ci/run on the shared eight-core machine, with other runs loading
-                                  it, took 4,083 s in all: 92 s for lint, 6 s for elab, 1,014 s for
-                                  mutants and 2,971 s for the tests, with the proofs (864 s) run
-                                  beside them. That is past the half hour that the requirements
-                                  aim at.
+10  Coverage not in CI            ``make coverage`` is kept out of CI because the whole coverage list
+                                  has never run through it. The top-level builds now take each test
+                                  in a process of its own and short loop unrolling
+                                  (``dv/coverage/README.rst``). Under Verilator top_race_old_4ch,
+                                  top_reset, top_reset_4ch, top_reset_all_4ch_b8 and
+                                  top_sr_idle_owed_4ch pass and hit the reset, self-refresh and
+                                  racing-update cover points. Over those five tests 96.0% of lines
+                                  and 90.9% of branches were hit, which are not suite figures. The
+                                  last figures over a larger part of the list are from 37 tests at
+                                  older settings (97.0% of lines, 91.8% of branches).
+11  CI time                       The last clean-clone run took 4,083 s: 92 s for lint, 6 s for
+                                  elab, 1,014 s for mutants and 2,971 s for the tests, bounded by
+                                  the four-channel performance runs in the simulator of ``make
+                                  test``, with the proofs (864 s) beside them. Those runs can move
+                                  to Verilator (``PERF_VERILATOR=1``), but perf_reads_per_bank had
+                                  not finished there after 18 minutes of CPU with its C++ at -O0,
+                                  so they stay in the simulator. The 45-minute figure with
+                                  coverage included is not met, and the run is past the half hour
+                                  that the requirements aim at.
 === ============================= =================================================================
 
 1.3 Limits and weaknesses
@@ -188,7 +182,13 @@ No. Item                          Reason and state
 20  Refresh proofs' environment   The refresh proofs hold for two banks, a tREFI of 64 and ready
                                   bits low for at most 3 cycles. Other timing values and bank
                                   counts are covered by simulation only, and the device's own
-                                  refresh-debt check is not modelled in the proofs.
+                                  refresh-debt check is not modelled in the proofs. The force and
+                                  fallback times in every mode (fv_sched_refresh-fair) assume that
+                                  every refresh offer is granted by its second offered cycle, which
+                                  the arbiter does only while the scheduler leaves it a slot. That
+                                  is not proved. The proofs start refresh and end the init
+                                  sequence together, so refresh in the init waits is checked by
+                                  top_init_wait_4ch alone.
 20  Progress bound limits         The wait bound of section 7.2 counts the fallback REFABs of
                                   per-bank mode apart, by an argument that holds while a bank
                                   accrues fewer than P + Q times within the bound. The reset

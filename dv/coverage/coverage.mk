@@ -35,15 +35,37 @@ cov_key       = $(notdir $(basename $($(1)_FILES))).$($(1)_TOP)$(subst =,_,$(sub
 COV_KEYS     := $(sort $(foreach test,$(COV_TESTS),$(call cov_key,$(test))))
 cov_first     = $(firstword $(foreach test,$(COV_TESTS),$(if $(filter $(1),$(call cov_key,$(test))),$(test))))
 
+# Top-level testbench builds wait for one of the build slots, so that no
+# more than two run at once.
+COV_SLOTS    ?= $(COV_DIR)/slot0.lock $(COV_DIR)/slot1.lock
+cov_slots     = $(if $(filter tb_top tb_perf_ratio,$(1)),$(COV_SLOTS))
+
+# A top-level build holds only the processes of its own tests. A test
+# without a process of its own runs in the shared one (TB_TEST_others).
+TB_OWN_TESTS   := $(shell sed -n 's/^`ifdef TB_TEST_\([a-z0-9_]*\)$$/\1/p' dv/tb/tb_top.sv)
+cov_test_name   = $(or $(patsubst +TEST=%,%,$(filter +TEST=%,$($(1)_ARGS))),smoke)
+cov_test_define = +define+TB_TEST_$(if $(filter $(call cov_test_name,$(1)),$(TB_OWN_TESTS)),$(call cov_test_name,$(1)),others)
+cov_defines     = $(if $(filter tb_top,$($(2)_TOP)),+define+TB_SOME_TESTS $(sort $(foreach test,$(3),$(if \
+                    $(filter $(1),$(call cov_key,$(test))),$(call cov_test_define,$(test))))))
+
+# The list of defines is rewritten only when it changes, so that a build
+# is made again when a test joins it.
+$(BUILD)/%.defines: FORCE
+	@mkdir -p $(@D)
+	@[ "$$(cat $@ 2>/dev/null)" = "$(DEFINES)" ] || echo "$(DEFINES)" > $@
+
+# $(call cov_build_rule,KEY,TEST,FOLDER,KIND,TESTS)
 define cov_build_rule
-$(COV_DIR)/build/$(1)/sim: dv/coverage/coverage.vlt dv/coverage/build.sh
-	@rm -rf $(COV_DIR)/build/$(1)
-	@echo "coverage build $(1)"
+$(3)/$(1).defines: DEFINES = $(call cov_defines,$(1),$(2),$(5))
+$(3)/$(1)/sim: dv/coverage/coverage.vlt dv/coverage/build.sh $(3)/$(1).defines
+	@rm -rf $(3)/$(1)
+	@echo "$(4) build $(1)"
 	@start=$$$$(date +%s); \
-	COV_OPT=$(COV_OPT) bash dv/coverage/build.sh $(COV_DIR)/build/$(1) $($(2)_TOP) $($(2)_FILES) $(COV_JOBS) \
-	  "$(call cov_params,$(2))" $($(2)_C) \
-	  || { tail -40 $(COV_DIR)/build/$(1)/build.log; echo "coverage build $(1) failed"; exit 1; }; \
-	echo "coverage build $(1): $$$$(( $$$$(date +%s) - start )) s"
+	COV_OPT=$(COV_OPT) BUILD_KIND=$(4) BUILD_SLOTS='$(call cov_slots,$($(2)_TOP))' \
+	  bash dv/coverage/build.sh $(3)/$(1) $($(2)_TOP) $($(2)_FILES) $(COV_JOBS) \
+	  "$(call cov_params,$(2)) $(call cov_defines,$(1),$(2),$(5))" $($(2)_C) \
+	  || { tail -40 $(3)/$(1)/build.log; echo "$(4) build $(1) failed"; exit 1; }; \
+	echo "$(4) build $(1): $$$$(( $$$$(date +%s) - start )) s ($$$$(grep '^times:' $(3)/$(1)/build.log))"
 endef
 
 # A test that reads the logs of other tests, such as a refresh-cost ratio,
@@ -65,11 +87,30 @@ $(COV_DIR)/run/$(1).dat: $(COV_DIR)/build/$(call cov_key,$(1))/sim $(call cov_lo
 	fi
 endef
 
-$(foreach key,$(COV_KEYS),$(eval $(call cov_build_rule,$(key),$(call cov_first,$(key)))))
+$(foreach key,$(COV_KEYS),$(eval $(call cov_build_rule,$(key),$(call cov_first,$(key)),$(COV_DIR)/build,coverage,$(COV_TESTS))))
 
 # Sources that each build read, written by the build
 -include $(wildcard $(COV_DIR)/build/*/sources.mk)
 $(foreach test,$(COV_TESTS),$(eval $(call cov_run_rule,$(test))))
+
+# ============================================================================
+# Performance runs of make test
+# ============================================================================
+# With PERF_VERILATOR=1 the performance runs of make test run in a
+# Verilator build without coverage, with their own seed, plusargs and pass
+# rule. The refresh-cost ratios read their logs as before.
+PERF_VERILATOR ?= 0
+FAST_TESTS   := $(if $(filter 1,$(PERF_VERILATOR)),$(filter perf_reads_% perf_updates_% perf_sweep_%,$(TESTS)))
+FAST_DIR     := $(BUILD)/verilator
+FAST_KEYS    := $(sort $(foreach test,$(FAST_TESTS),$(call cov_key,$(test))))
+fast_first    = $(firstword $(foreach test,$(FAST_TESTS),$(if $(filter $(1),$(call cov_key,$(test))),$(test))))
+fast_sim      = $(FAST_DIR)/$(call cov_key,$(1))/sim
+
+$(foreach key,$(FAST_KEYS),$(eval $(call cov_build_rule,$(key),$(call fast_first,$(key)),$(FAST_DIR),plain,$(FAST_TESTS))))
+-include $(wildcard $(FAST_DIR)/*/sources.mk)
+$(foreach test,$(FAST_TESTS),$(eval $(test)_CMD = $(call fast_sim,$(test)) +verilator+seed+$($(test)_SEED) \
+  $(if $(strip $($(test)_RANDSTATE)),+verilator+rand+reset+2) $(filter-out -G%,$(call cov_args,$(test)))))
+$(foreach test,$(FAST_TESTS),$(eval $(BUILD)/test/$(test).status: $(call fast_sim,$(test))))
 
 # ============================================================================
 # Targets
