@@ -6,8 +6,11 @@
 # Simulation
 # ============================================================================
 # $(call sim_cmd,FILELIST,C_SOURCES,TOP,SEED,ARGS,RANDSTATE_MODULE)
+# SIM_ERROR_LIMIT, when set, ends a run at that many errors.
+SIM_ERROR_LIMIT ?=
 sim_cmd = poppy sim -f $(1) $(2) --top $(3) --seed $(4) \
           $(if $(strip $(6)),--two-state=random:$(4) --two-state-module $(strip $(6))) \
+          $(if $(SIM_ERROR_LIMIT),--stop-after-errors $(SIM_ERROR_LIMIT)) \
           $(5)
 
 # $(call sim_compile_cmd,FILELIST,TOP,ARGS): compile and elaborate, no run
