@@ -49,7 +49,9 @@ OLD=$old NEW=$new awk -v at="$line" '
 # product, so a fault that does not build is never taken for a failing test.
 make -C "$copy" -s BUILD=build elab-one_channel >"$copy/elab.log" 2>&1 || report build-error
 
-timeout -k 10 "$limit" make -C "$copy" BUILD=build "build/test/$test.status" >"$copy/make.log" 2>&1
+# The first error already fails the test, so the run ends there.
+timeout -k 10 "$limit" make -C "$copy" BUILD=build SIM_ERROR_LIMIT=1 "build/test/$test.status" \
+  >"$copy/make.log" 2>&1
 case $? in
   0)       ;;
   124|137) report time-out ;;
