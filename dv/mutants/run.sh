@@ -9,7 +9,10 @@ set -uo pipefail
 cd "$(dirname "$0")/../.."
 
 id=$1
-limit=${MUTANT_TIMEOUT:-600}
+# Wall-clock limit of one row. The rows run eight at a time, and a
+# four-channel test then takes up to about eight minutes before its fault
+# shows.
+limit=${MUTANT_TIMEOUT:-900}
 copy=${MUTANT_DIR:-build/mutants}/$id
 
 IFS=$'\t' read -r _ unit file line _ old new test \
