@@ -126,15 +126,23 @@ No. Item                          Reason and state
                                   and 90.9% of branches were hit, which are not suite figures. The
                                   last figures over a larger part of the list are from 37 tests at
                                   older settings (97.0% of lines, 91.8% of branches).
-8   CI time                       The last clean-clone run took 4,083 s: 92 s for lint, 6 s for
-                                  elab, 1,014 s for mutants and 2,971 s for the tests, bounded by
-                                  the four-channel performance runs in the simulator of ``make
-                                  test``, with the proofs (864 s) beside them. Those runs can move
-                                  to Verilator (``PERF_VERILATOR=1``), but perf_reads_per_bank had
-                                  not finished there after 18 minutes of CPU with its C++ at -O0,
-                                  so they stay in the simulator. The 45-minute figure with
-                                  coverage included is not met, and the run is past the half hour
-                                  that the requirements aim at.
+8   CI time                       The last complete clean-clone run took 4,083 s, bounded by the
+                                  four-channel performance runs in the simulator of ``make test``.
+                                  A later clean-clone run took 106 s for lint, 8 s for elab and
+                                  1,153 s for mutants, where two rows (m01, m06) reached the
+                                  600 s limit of a row before their tests ended, although both
+                                  tests had already reported errors. The proofs passed beside the
+                                  tests. Its performance runs reached 3 to 4 GB each, and one was
+                                  killed for lack of memory while further simulations ran on the
+                                  machine, so that run did not finish. Mutant runs now end at
+                                  their first error with 900 s for a row, and CI runs at most six
+                                  tests at once. The run with these settings has not been timed.
+                                  The performance runs can move to Verilator
+                                  (``PERF_VERILATOR=1``), but perf_reads_per_bank had not finished
+                                  there after 18 minutes of CPU with its C++ at -O0, so they stay
+                                  in the simulator. The 45-minute figure with coverage included
+                                  is not met, and the run is past the half hour that the
+                                  requirements aim at.
 === ============================= =================================================================
 
 1.3 Limits and weaknesses
