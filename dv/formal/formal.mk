@@ -8,6 +8,7 @@ FORMAL_JOBS  ?= 3
 FORMAL_LIMIT ?= 1260
 # Longest runs first, as last measured, so the short ones fill in beside them
 FORMAL_RUNS  := fv_refresh-prove_per_bank fv_refresh-prove_all_bank fv_rob-prove \
+                fv_sched_cause-bmc fv_sched_cause-prove \
                 fv_sched-prove_read fv_sched-prove_grants fv_sched-prove_offer \
                 fv_sched-prove_write fv_refresh-power_per_bank fv_sched_timers-prove \
                 fv_sched_timers-no_refresh fv_refresh-power_all_bank fv_sched-cover \

@@ -14,8 +14,10 @@ dv/formal/fv_sched_order_sva.sv
 dv/formal/fv_sched_bank_sva.sv
 dv/formal/fv_sched_hold_sva.sv
 dv/formal/fv_sched_open_sva.sv
+dv/formal/fv_sched_cause_sva.sv
 dv/formal/fv_bind_sched_pick.sv
 dv/formal/fv_bind_sched_queue.sv
 dv/formal/fv_bind_sched_bank.sv
 dv/formal/fv_bind_sched_hold.sv
 dv/formal/fv_bind_sched_open.sv
+dv/formal/fv_bind_sched_cause.sv

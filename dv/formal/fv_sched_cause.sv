@@ -1,0 +1,632 @@
+// ============================================================================
+// fv_sched_cause.sv : formal harness for causes in a phase of the oldest
+// ============================================================================
+
+module fv_sched_cause
+  import evn_pkg::*;
+#(
+    parameter int NUM_BANKS = 2,
+    parameter int RQ_DEPTH  = 4,
+    parameter int WQ_DEPTH  = 4,
+    parameter int CAP_MAX   = 4,
+    parameter int COUNT_MAX = 2,
+    parameter int TRAFFIC   = 2,
+    parameter int ACT_WAIT  = 3,
+    parameter int PRE_WAIT  = 2,
+    parameter int COL_WAIT  = 1,
+    parameter int CAUSE_MAX = 3
+) (
+    input logic                      i_clk,
+    input logic                      i_rst_n,
+    input sched_cfg_t                i_cfg,
+    input logic                      i_rd_valid,
+    input rd_piece_t                 i_rd,
+    input logic                      i_wr_valid,
+    input wr_burst_t                 i_wr,
+    input logic                      i_fence_wait,
+    input logic                      i_row_deny,
+    input logic      [NUM_BANKS-1:0] i_rdy_act,
+    input logic      [NUM_BANKS-1:0] i_rdy_pre,
+    input logic      [NUM_BANKS-1:0] i_rdy_rd,
+    input logic      [NUM_BANKS-1:0] i_rdy_wr
+);
+
+  localparam int CAP_W = $clog2(CAP_MAX + 1);
+  localparam int COUNT_W = $clog2(COUNT_MAX + 1);
+  localparam int RQ_CNT_W = $clog2(RQ_DEPTH + 1);
+  localparam int WQ_CNT_W = $clog2(WQ_DEPTH + 1);
+
+  // ==========================================================================
+  // Unit under proof
+  // ==========================================================================
+  logic                 rd_credit;
+  logic                 wr_credit;
+  logic                 col_valid;
+  phy_cmd_t             col;
+  logic                 col_grant;
+  logic                 row_valid;
+  phy_cmd_t             row;
+  logic                 row_grant;
+  logic       [    1:0] issue_valid;
+  phy_cmd_t   [    1:0] issue;
+  sched_cfg_t           cfg;
+  logic       [NUM_BANKS-1:0] rdy_act;
+  logic       [NUM_BANKS-1:0] rdy_pre;
+  logic       [NUM_BANKS-1:0] rdy_rd;
+  logic       [NUM_BANKS-1:0] rdy_wr;
+  rd_piece_t            rd;
+  wr_burst_t            wr;
+
+  evn_sched #(
+      .NUM_BANKS(NUM_BANKS),
+      .RQ_DEPTH (RQ_DEPTH),
+      .WQ_DEPTH (WQ_DEPTH)
+  ) u_sched (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_cfg        (cfg),
+      .i_rd_valid   (i_rd_valid),
+      .i_rd         (rd),
+      .o_rd_credit  (rd_credit),
+      .i_wr_valid   (i_wr_valid),
+      .i_wr         (wr),
+      .o_wr_credit  (wr_credit),
+      .i_fence_wait (i_fence_wait),
+      .o_col_valid  (col_valid),
+      .o_col        (col),
+      .i_col_grant  (col_grant),
+      .o_row_valid  (row_valid),
+      .o_row        (row),
+      .i_row_grant  (row_grant),
+      .o_wr_data    (),
+      .o_wr_mask    (),
+      .i_rdy_act    (rdy_act),
+      .i_rdy_pre    (rdy_pre),
+      .i_rdy_rd     (rdy_rd),
+      .i_rdy_wr     (rdy_wr),
+      .i_issue_valid(issue_valid),
+      .i_issue      (issue),
+      .i_act_block  ('0),
+      .i_bank_force ('0),
+      .o_bank_busy  (),
+      .o_rd_pending (),
+      .o_wr_pending (),
+      .o_drain      ()
+  );
+
+  fv_sched_open_sva #(
+      .NUM_BANKS(NUM_BANKS),
+      .RQ_DEPTH (RQ_DEPTH)
+  ) u_check (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_rq_valid    (u_sched.rq_valid),
+      .i_rq_started  (u_sched.rq_started),
+      .i_rq_bank     (u_sched.rq_bank),
+      .i_rq_row      (u_sched.rq_row),
+      .i_rq_hit      (u_sched.u_rdq.hit_r),
+      .i_act_valid   (u_sched.act_valid),
+      .i_act_bank    (u_sched.act_bank),
+      .i_close       (u_sched.close),
+      .i_open        (u_sched.open),
+      .i_open_row    (u_sched.u_bank.row_r),
+      .i_rd_head     (u_sched.rd_head_r),
+      .i_wr_head     (u_sched.wr_head_r),
+      .i_left        (u_sched.left_r),
+      .i_rd_seen     (u_sched.rd_seen_r),
+      .i_rq_pending  (u_sched.rq_pending),
+      .i_wq_pending  (u_sched.wq_pending),
+      .i_rq_first_age(u_sched.rq_first_age),
+      .i_wq_first_age(u_sched.wq_first_age)
+  );
+
+  fv_sched_cause_sva #(
+      .NUM_BANKS(NUM_BANKS),
+      .RQ_DEPTH (RQ_DEPTH),
+      .WQ_DEPTH (WQ_DEPTH),
+      .CAUSE_MAX(CAUSE_MAX)
+  ) u_cause (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_issue_valid (issue_valid),
+      .i_issue       (issue),
+      .o_col_valid   (col_valid),
+      .o_col         (col),
+      .i_col_grant   (col_grant),
+      .o_row_valid   (row_valid),
+      .o_row         (row),
+      .i_row_grant   (row_grant),
+      .i_act_block   ('0),
+      .i_bank_force  ('0),
+      .i_open_nxt    (u_sched.open_nxt),
+      .i_row_nxt     (u_sched.row_nxt),
+      .i_rq_valid    (u_sched.rq_valid),
+      .i_rq_bank     (u_sched.rq_bank),
+      .i_rq_row      (u_sched.rq_row),
+      .i_rq_age      (u_sched.rq_age),
+      .i_rq_over     (u_sched.u_rdq.over_r),
+      .i_rq_started  (u_sched.rq_started),
+      .i_rq_elder    (u_sched.u_rdq.elder),
+      .i_rd_issue    (u_sched.rd_issue),
+      .i_rd_issue_idx(u_sched.rd_issue_idx),
+      .i_reads_held  (u_sched.reads_held),
+      .i_wq_valid    (u_sched.wq_valid),
+      .i_wq_bank     (u_sched.wq_bank),
+      .i_wq_row      (u_sched.wq_row),
+      .i_wq_age      (u_sched.u_wrq.age_r),
+      .i_wq_over     (u_sched.u_wrq.over_r),
+      .i_wq_elder    (u_sched.u_wrq.elder),
+      .i_wr_issue    (u_sched.wr_issue),
+      .i_wr_issue_idx(u_sched.wr_read_idx)
+  );
+
+  // Queue entries, order and candidates, as proved for each queue alone
+  fv_sched_queue_sva #(
+      .WRITE      (1'b0),
+      .NUM_BANKS  (NUM_BANKS),
+      .DEPTH      (RQ_DEPTH),
+      .OTHER_DEPTH(WQ_DEPTH)
+  ) u_rd_queue (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_age_cap    (cfg.age_cap),
+      .i_drain      (u_sched.drain_r),
+      .i_aged_go    (u_sched.drain_spent_r),
+      .i_open_nxt   (u_sched.open_nxt),
+      .i_row_nxt    (u_sched.row_nxt),
+      .i_other_valid(u_sched.u_wrq.valid_r),
+      .i_other_bank (u_sched.u_wrq.bank_r),
+      .i_other_row  (u_sched.u_wrq.row_r),
+      .i_other_age  (u_sched.u_wrq.age_r),
+      .i_blocking   (u_sched.rq_blocking),
+      .i_withhold   (u_sched.withhold),
+      .i_rowable    (u_sched.rowable),
+      .i_hold       (u_sched.hold),
+      .i_head_ok    (u_sched.rd_head_ok),
+      .i_count      (u_sched.u_rdq.count_r),
+      .i_valid      (u_sched.u_rdq.valid_r),
+      .i_bank       (u_sched.u_rdq.bank_r),
+      .i_row        (u_sched.u_rdq.row_r),
+      .i_left       (u_sched.u_rdq.left_r),
+      .i_started    (u_sched.u_rdq.started_r),
+      .i_age        (u_sched.u_rdq.age_r),
+      .i_over       (u_sched.u_rdq.over_r),
+      .i_hit        (u_sched.u_rdq.hit_r),
+      .i_dep        (u_sched.u_rdq.dep_r),
+      .i_elder      (u_sched.u_rdq.elder),
+      .o_col_valid  (u_sched.u_rdq.o_col_valid),
+      .o_col_idx    (u_sched.u_rdq.o_col_idx),
+      .o_col_bank   (u_sched.u_rdq.o_col_bank),
+      .o_col_left   (u_sched.u_rdq.o_col_left),
+      .o_col_started(u_sched.u_rdq.o_col_started),
+      .o_col_age    (u_sched.u_rdq.o_col_age),
+      .o_col_over   (u_sched.u_rdq.o_col_over),
+      .o_col_lead   (u_sched.u_rdq.o_col_lead),
+      .o_row_valid  (u_sched.u_rdq.o_row_valid),
+      .o_row_bank   (u_sched.u_rdq.o_row_bank),
+      .o_row_row    (u_sched.u_rdq.o_row_row),
+      .o_row_age    (u_sched.u_rdq.o_row_age),
+      .o_row_lead   (u_sched.u_rdq.o_row_lead)
+  );
+
+  fv_sched_queue_sva #(
+      .WRITE      (1'b1),
+      .NUM_BANKS  (NUM_BANKS),
+      .DEPTH      (WQ_DEPTH),
+      .OTHER_DEPTH(RQ_DEPTH)
+  ) u_wr_queue (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_age_cap    (cfg.age_cap),
+      .i_drain      (u_sched.drain_r),
+      .i_aged_go    (1'b0),
+      .i_open_nxt   (u_sched.open_nxt),
+      .i_row_nxt    (u_sched.row_nxt),
+      .i_other_valid(u_sched.u_rdq.valid_r),
+      .i_other_bank (u_sched.u_rdq.bank_r),
+      .i_other_row  (u_sched.u_rdq.row_r),
+      .i_other_age  (u_sched.u_rdq.age_r),
+      .i_blocking   ('0),
+      .i_withhold   (u_sched.withhold),
+      .i_rowable    (u_sched.rowable),
+      .i_hold       (u_sched.hold),
+      .i_head_ok    (u_sched.wr_head_ok),
+      .i_count      (u_sched.u_wrq.count_r),
+      .i_valid      (u_sched.u_wrq.valid_r),
+      .i_bank       (u_sched.u_wrq.bank_r),
+      .i_row        (u_sched.u_wrq.row_r),
+      .i_left       ('0),
+      .i_started    ('0),
+      .i_age        (u_sched.u_wrq.age_r),
+      .i_over       (u_sched.u_wrq.over_r),
+      .i_hit        (u_sched.u_wrq.hit_r),
+      .i_dep        (u_sched.u_wrq.dep_r),
+      .i_elder      (u_sched.u_wrq.elder),
+      .o_col_valid  (u_sched.u_wrq.o_col_valid),
+      .o_col_idx    (u_sched.u_wrq.o_col_idx),
+      .o_col_bank   (u_sched.u_wrq.o_col_bank),
+      .o_col_left   ('0),
+      .o_col_started('0),
+      .o_col_age    (u_sched.u_wrq.o_col_age),
+      .o_col_over   (u_sched.u_wrq.o_col_over),
+      .o_col_lead   (u_sched.u_wrq.o_col_lead),
+      .o_row_valid  (u_sched.u_wrq.o_row_valid),
+      .o_row_bank   (u_sched.u_wrq.o_row_bank),
+      .o_row_row    (u_sched.u_wrq.o_row_row),
+      .o_row_age    (u_sched.u_wrq.o_row_age),
+      .o_row_lead   (u_sched.u_wrq.o_row_lead)
+  );
+
+  // ==========================================================================
+  // Arbiter model
+  // ==========================================================================
+  // Column offers are always granted. A row offer may lose its slot to a
+  // column command, but never in two cycles running. No refresh acts on the
+  // banks.
+  logic deny_r;
+
+  assign col_grant = col_valid;
+  assign row_grant = row_valid && !(i_row_deny && col_valid && !deny_r);
+
+  always_comb begin
+    issue_valid[0] = col_grant;
+    issue[0]       = col;
+    issue_valid[1] = row_grant;
+    issue[1]       = row;
+  end
+
+  // ==========================================================================
+  // Reset and configuration
+  // ==========================================================================
+  logic       started_r = 1'b0;
+  sched_cfg_t cfg_r;
+
+  always_ff @(posedge i_clk) begin
+    started_r <= 1'b1;
+    cfg_r     <= i_cfg;
+  end
+
+  always_comb begin
+    cfg         = i_cfg;
+    cfg.age_cap = 16'(i_cfg.age_cap[CAP_W-1:0]);
+  end
+
+  always_comb begin
+    assume (i_rst_n == started_r);
+    if (started_r) begin
+      assume (i_cfg == cfg_r);
+    end
+    assume (32'(cfg.age_cap) <= CAP_MAX);
+    assume (cfg.wq_low < cfg.wq_high);
+    assume (32'(cfg.wq_high) <= WQ_DEPTH);
+    if (!i_rst_n) begin
+      assume (!i_rd_valid && !i_wr_valid);
+    end
+  end
+
+  // ==========================================================================
+  // Senders
+  // ==========================================================================
+  // Traffic goes to banks 0 and 1 of bank group 0, rows 0 and 1, pieces of
+  // one or two bursts.
+  logic [RQ_CNT_W-1:0] rd_credits_r;
+  logic [WQ_CNT_W-1:0] wr_credits_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rd_credits_r <= RQ_CNT_W'(RQ_DEPTH);
+      wr_credits_r <= WQ_CNT_W'(WQ_DEPTH);
+    end else begin
+      rd_credits_r <= rd_credits_r - RQ_CNT_W'(i_rd_valid) + RQ_CNT_W'(rd_credit);
+      wr_credits_r <= wr_credits_r - WQ_CNT_W'(i_wr_valid) + WQ_CNT_W'(wr_credit);
+    end
+  end
+
+  always_comb begin
+    rd       = i_rd;
+    rd.bg    = '0;
+    rd.ba    = BA_W'(i_rd.ba[0]);
+    rd.row   = ROW_W'(i_rd.row[0]);
+    rd.count = NBURST_W'(i_rd.count[COUNT_W-1:0]);
+    rd.col   = '0;
+    rd.tag   = '0;
+    wr       = '0;
+    wr.ba    = BA_W'(i_wr.ba[0]);
+    wr.row   = ROW_W'(i_wr.row[0]);
+  end
+
+  always_comb begin
+    if (i_rd_valid) begin
+      assume (rd_credits_r != '0);
+      assume (rd.count != '0 && 32'(rd.count) <= COUNT_MAX);
+    end
+    if (i_wr_valid) begin
+      assume (wr_credits_r != '0);
+    end
+  end
+
+  // Credits held, queued and in flight add up to the queue depth, the queue
+  // counts match the valid entries, and queue entries hold only the banks,
+  // rows and burst counts pushed
+  logic         env_ok;
+  int unsigned  rq_valid_count;
+  int unsigned  wq_valid_count;
+
+  always_comb begin
+    rq_valid_count = $countones(u_sched.rq_valid);
+    wq_valid_count = $countones(u_sched.wq_valid);
+    env_ok = (32'(rd_credits_r) + 32'(u_sched.rq_count) + 32'(rd_credit) == RQ_DEPTH)
+             && (32'(wr_credits_r) + 32'(u_sched.wq_count) + 32'(wr_credit) == WQ_DEPTH)
+             && (rq_valid_count == 32'(u_sched.rq_count))
+             && (wq_valid_count == 32'(u_sched.wq_count));
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      env_ok &= u_sched.u_bank.row_r[b] <= ROW_W'(1);
+    end
+    for (int e = 0; e < RQ_DEPTH; e++) begin
+      env_ok &= u_sched.rq_row[e] <= ROW_W'(1);
+      env_ok &= 32'(u_sched.u_rdq.left_r[e]) <= COUNT_MAX;
+      env_ok &= !u_sched.rq_valid[e] || u_sched.u_rdq.left_r[e] != '0;
+      env_ok &= !u_sched.rq_started[e] || 32'(u_sched.u_rdq.left_r[e]) < COUNT_MAX;
+    end
+    for (int e = 0; e < WQ_DEPTH; e++) begin
+      env_ok &= u_sched.wq_row[e] <= ROW_W'(1);
+    end
+  end
+
+  ap_env :
+  assert property (@(posedge i_clk) !i_rst_n || env_ok);
+
+  // Age order of each queue: the age matrix is a strict order, and it puts
+  // an entry ahead of another only with the greater age, unless both ages
+  // have stopped at 65,535
+  logic order_ok;
+
+  always_comb begin
+    order_ok = 1'b1;
+    for (int i = 0; i < RQ_DEPTH; i++) begin
+      for (int j = 0; j < RQ_DEPTH; j++) begin
+        if (u_sched.u_rdq.elder[i][j] && u_sched.rq_valid[i] && u_sched.rq_valid[j]) begin
+          order_ok &= (u_sched.rq_age[j] > u_sched.rq_age[i])
+                      || (u_sched.rq_age[i] == '1 && u_sched.rq_age[j] == '1);
+        end
+        for (int k = 0; k < RQ_DEPTH; k++) begin
+          if (u_sched.u_rdq.elder[i][j] && u_sched.u_rdq.elder[j][k]) begin
+            order_ok &= u_sched.u_rdq.elder[i][k];
+          end
+        end
+      end
+    end
+    for (int i = 0; i < WQ_DEPTH; i++) begin
+      for (int j = 0; j < WQ_DEPTH; j++) begin
+        if (u_sched.u_wrq.elder[i][j] && u_sched.wq_valid[i] && u_sched.wq_valid[j]) begin
+          order_ok &= (u_sched.u_wrq.age_r[j] > u_sched.u_wrq.age_r[i])
+                      || (u_sched.u_wrq.age_r[i] == '1 && u_sched.u_wrq.age_r[j] == '1);
+        end
+        for (int k = 0; k < WQ_DEPTH; k++) begin
+          if (u_sched.u_wrq.elder[i][j] && u_sched.u_wrq.elder[j][k]) begin
+            order_ok &= u_sched.u_wrq.elder[i][k];
+          end
+        end
+      end
+    end
+  end
+
+  ap_order :
+  assert property (@(posedge i_clk) !i_rst_n || order_ok);
+
+  // Dependencies name queued requests of the other queue to the same row,
+  // older than the waiting one
+  logic dep_ok;
+
+  always_comb begin
+    dep_ok = 1'b1;
+    for (int r = 0; r < RQ_DEPTH; r++) begin
+      for (int w = 0; w < WQ_DEPTH; w++) begin
+        if (u_sched.rq_valid[r] && u_sched.u_rdq.dep_r[r][w]) begin
+          dep_ok &= u_sched.wq_valid[w] && (u_sched.wq_bank[w] == u_sched.rq_bank[r])
+                    && (u_sched.wq_row[w] == u_sched.rq_row[r])
+                    && (u_sched.u_wrq.age_r[w] >= u_sched.rq_age[r]);
+        end
+        if (u_sched.wq_valid[w] && u_sched.u_wrq.dep_r[w][r]) begin
+          dep_ok &= u_sched.rq_valid[r] && (u_sched.wq_bank[w] == u_sched.rq_bank[r])
+                    && (u_sched.wq_row[w] == u_sched.rq_row[r])
+                    && (u_sched.rq_age[r] > u_sched.u_wrq.age_r[w] || u_sched.rq_age[r] == '1);
+        end
+      end
+    end
+  end
+
+  // Write hit flags follow the bank state, as read hit flags do (checker)
+  logic wq_hit_ok;
+
+  always_comb begin
+    wq_hit_ok = 1'b1;
+    for (int w = 0; w < WQ_DEPTH; w++) begin
+      if (u_sched.wq_valid[w]) begin
+        wq_hit_ok &= u_sched.u_wrq.hit_r[w]
+                     == (u_sched.open[u_sched.wq_bank[w]]
+                         && u_sched.u_bank.row_r[u_sched.wq_bank[w]] == u_sched.wq_row[w]);
+      end
+    end
+  end
+
+  ap_wq_hit :
+  assert property (@(posedge i_clk) !i_rst_n || wq_hit_ok);
+
+  ap_dep :
+  assert property (@(posedge i_clk) !i_rst_n || dep_ok);
+
+  // A bank held for a conflict is open, and its head, the older of its first
+  // read (if the drain lets reads take part) and its first write, misses the
+  // open row
+  logic conflict_ok;
+
+  always_comb begin
+    conflict_ok = 1'b1;
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      logic head_rd;
+      head_rd = u_sched.rq_pending[b] && u_sched.rd_seen_r[b]
+                && (!u_sched.wq_pending[b] || u_sched.rq_first_age[b] > u_sched.wq_first_age[b]);
+      if (u_sched.conflict_r[b] && u_sched.rq_first_age[b] != '1
+          && u_sched.wq_first_age[b] != '1) begin
+        conflict_ok &= u_sched.open[b]
+                       && (head_rd ? !u_sched.rq_first_hit[b]
+                                   : (u_sched.wq_pending[b] && !u_sched.wq_first_hit[b]));
+      end
+    end
+  end
+
+  ap_conflict :
+  assert property (@(posedge i_clk) !i_rst_n || conflict_ok);
+
+  // The checker's settle count stays within its bound
+  ap_settle :
+  assert property (@(posedge i_clk) !i_rst_n || 32'(u_cause.settle_r) <= u_cause.SETTLE);
+
+
+  // ==========================================================================
+  // Ready bits
+  // ==========================================================================
+  // Ready bits follow the command-timer proof. While the bank state allows
+  // a command, its ready bit is set once ACT_WAIT, PRE_WAIT or COL_WAIT
+  // cycles have passed since the last command that the timing table links
+  // to it, and it falls only in the cycle after such a command: an ACT to
+  // any bank, or a PRE or auto-precharge to the bank, for ACT; an ACT, RD or
+  // WR to the bank for PRE; an ACT to the bank or any RD or WR for RD and WR.
+  // Banks without traffic stay ready.
+  localparam int SINCE_W = 3;
+
+  logic [TRAFFIC-1:0]              act_r;
+  logic [TRAFFIC-1:0]              pre_r;
+  logic [TRAFFIC-1:0]              rd_r;
+  logic [TRAFFIC-1:0]              wr_r;
+  logic [TRAFFIC-1:0]              act_cause;
+  logic [TRAFFIC-1:0]              pre_cause;
+  logic [TRAFFIC-1:0]              col_cause;
+  logic [TRAFFIC-1:0]              act_cause_r;
+  logic [TRAFFIC-1:0]              pre_cause_r;
+  logic [TRAFFIC-1:0]              col_cause_r;
+  logic [TRAFFIC-1:0][SINCE_W-1:0] act_since_r;
+  logic [TRAFFIC-1:0][SINCE_W-1:0] pre_since_r;
+  logic [TRAFFIC-1:0][SINCE_W-1:0] col_since_r;
+  logic [TRAFFIC-1:0]              open_r;
+  logic [TRAFFIC-1:0]              open_prev_r;
+
+  always_comb begin
+    rdy_act = '1;
+    rdy_pre = '1;
+    rdy_rd = '1;
+    rdy_wr = '1;
+    rdy_act[TRAFFIC-1:0] = i_rdy_act[TRAFFIC-1:0];
+    rdy_pre[TRAFFIC-1:0] = i_rdy_pre[TRAFFIC-1:0];
+    rdy_rd[TRAFFIC-1:0] = i_rdy_rd[TRAFFIC-1:0];
+    rdy_wr[TRAFFIC-1:0] = i_rdy_wr[TRAFFIC-1:0];
+  end
+
+  always_comb begin
+    act_cause = '0;
+    pre_cause = '0;
+    col_cause = '0;
+    for (int s = 0; s < 2; s++) begin
+      if (issue_valid[s]) begin
+        for (int b = 0; b < TRAFFIC; b++) begin
+          logic same;
+          same = (issue[s].bg == '0) && (32'(issue[s].ba) == b);
+          unique case (issue[s].cmd)
+            CMD_ACT: begin
+              act_cause[b] = 1'b1;
+              if (same) begin
+                pre_cause[b] = 1'b1;
+                col_cause[b] = 1'b1;
+              end
+            end
+            CMD_PRE: begin
+              if (same) begin
+                act_cause[b] = 1'b1;
+              end
+            end
+            CMD_RD, CMD_WR: begin
+              col_cause[b] = 1'b1;
+              if (same) begin
+                pre_cause[b] = 1'b1;
+                if (issue[s].ap) begin
+                  act_cause[b] = 1'b1;
+                end
+              end
+            end
+            default: begin
+            end
+          endcase
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      act_r       <= '0;
+      pre_r       <= '0;
+      rd_r        <= '0;
+      wr_r        <= '0;
+      act_cause_r <= '0;
+      pre_cause_r <= '0;
+      col_cause_r <= '0;
+      act_since_r <= '0;
+      pre_since_r <= '0;
+      col_since_r <= '0;
+      open_r      <= '0;
+      open_prev_r <= '0;
+      deny_r      <= 1'b0;
+    end else begin
+      act_r       <= rdy_act[TRAFFIC-1:0];
+      pre_r       <= rdy_pre[TRAFFIC-1:0];
+      rd_r        <= rdy_rd[TRAFFIC-1:0];
+      wr_r        <= rdy_wr[TRAFFIC-1:0];
+      act_cause_r <= act_cause;
+      pre_cause_r <= pre_cause;
+      col_cause_r <= col_cause;
+      deny_r      <= row_valid && !row_grant;
+      open_prev_r <= open_r;
+      for (int b = 0; b < TRAFFIC; b++) begin
+        act_since_r[b] <= act_cause[b] ? '0 : act_since_r[b] + SINCE_W'(act_since_r[b] != '1);
+        pre_since_r[b] <= pre_cause[b] ? '0 : pre_since_r[b] + SINCE_W'(pre_since_r[b] != '1);
+        col_since_r[b] <= col_cause[b] ? '0 : col_since_r[b] + SINCE_W'(col_since_r[b] != '1);
+      end
+      for (int s = 0; s < 2; s++) begin
+        if (issue_valid[s] && issue[s].bg == '0 && 32'(issue[s].ba) < TRAFFIC) begin
+          if (issue[s].cmd == CMD_ACT) begin
+            open_r[issue[s].ba[0]] <= 1'b1;
+          end
+          if (issue[s].cmd == CMD_PRE || (issue[s].cmd inside {CMD_RD, CMD_WR} && issue[s].ap)) begin
+            open_r[issue[s].ba[0]] <= 1'b0;
+          end
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int b = 0; b < TRAFFIC; b++) begin
+      if (!open_r[b]) begin
+        assume (rdy_act[b] || 32'(act_since_r[b]) < ACT_WAIT);
+        if (started_r) begin
+          assume (rdy_act[b] || !act_r[b] || act_cause_r[b]);
+        end
+      end else begin
+        assume (rdy_pre[b] || 32'(pre_since_r[b]) < PRE_WAIT);
+        assume (rdy_rd[b] || 32'(col_since_r[b]) < COL_WAIT);
+        assume (rdy_wr[b] || 32'(col_since_r[b]) < COL_WAIT);
+        if (started_r) begin
+          assume (rdy_pre[b] || !pre_r[b] || pre_cause_r[b]);
+          assume (rdy_rd[b] || !rd_r[b] || col_cause_r[b]);
+          assume (rdy_wr[b] || !wr_r[b] || col_cause_r[b]);
+        end
+      end
+    end
+  end
+
+  // The timers see a command's bank state a cycle before the scheduler does
+  ap_open_model :
+  assert property (@(posedge i_clk) !i_rst_n || open_prev_r == u_sched.open[TRAFFIC-1:0]);
+
+endmodule
