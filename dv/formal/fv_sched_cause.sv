@@ -376,9 +376,8 @@ module fv_sched_cause
   ap_env :
   assert property (@(posedge i_clk) !i_rst_n || env_ok);
 
-  // Age order of each queue: the age matrix is a strict order, and it puts
-  // an entry ahead of another only with the greater age, unless both ages
-  // have stopped at 65,535
+  // Each age matrix is a strict order, and it puts an entry ahead of another
+  // only with the greater age, unless both ages have stopped at 65,535
   logic order_ok;
 
   always_comb begin
@@ -436,7 +435,7 @@ module fv_sched_cause
     end
   end
 
-  // Write hit flags follow the bank state, as read hit flags do (checker)
+  // Write hit flags follow the bank state
   logic wq_hit_ok;
 
   always_comb begin

@@ -232,9 +232,8 @@ module fv_sched_open
   ap_env :
   assert property (@(posedge i_clk) !i_rst_n || env_ok);
 
-  // Age order of each queue: the age matrix is a strict order, and it puts
-  // an entry ahead of another only with the greater age, unless both ages
-  // have stopped at 65,535
+  // Each age matrix is a strict order, and it puts an entry ahead of another
+  // only with the greater age, unless both ages have stopped at 65,535
   logic order_ok;
 
   always_comb begin
