@@ -11,6 +11,7 @@ dv/formal/fv_sched_queue_sva.sv
 dv/formal/fv_sched_order_sva.sv
 dv/formal/fv_sched_bank_sva.sv
 dv/formal/fv_sched_hold_sva.sv
+dv/formal/fv_cmdarb_sva.sv
 dv/formal/fv_bind_rob.sv
 dv/formal/fv_bind_refresh.sv
 dv/formal/fv_bind_sched.sv
@@ -20,3 +21,4 @@ dv/formal/fv_bind_sched_pick.sv
 dv/formal/fv_bind_sched_queue.sv
 dv/formal/fv_bind_sched_bank.sv
 dv/formal/fv_bind_sched_hold.sv
+dv/formal/fv_bind_cmdarb.sv

@@ -15,7 +15,7 @@ FORMAL_RUNS  := fv_refresh-prove_per_bank fv_refresh-prove_all_bank fv_rob-prove
                 fv_rob-reuse_bmc fv_rob-bmc fv_rob-cover fv_rob-reuse fv_sched_pick-prove \
                 fv_sched_queue-read fv_sched_queue-write fv_sched-prove_hold \
                 fv_sched_hold-prove fv_sched_order-prove fv_sched_bank-prove \
-                fv_sched_refresh-fair_power
+                fv_sched_refresh-fair_power fv_cmdarb-prove fv_cmdarb-cover
 
 .PHONY: formal formal-sva $(addprefix formal-,$(FORMAL_RUNS))
 
