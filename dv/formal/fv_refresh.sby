@@ -23,9 +23,13 @@ cover: mode cover
 cover: depth 48
 
 [engines]
-smtbmc yices
-prove_per_bank: smtbmc bitwuzla
-power_per_bank: smtbmc bitwuzla
+prove_all_bank: smtbmc yices
+power_all_bank: smtbmc yices
+cover: smtbmc yices
+prove_per_bank: smtbmc --basecase --syn yices
+prove_per_bank: smtbmc --induction --syn bitwuzla
+power_per_bank: smtbmc --basecase --syn yices
+power_per_bank: smtbmc --induction --syn bitwuzla
 
 [script]
 prove_all_bank: read_slang -D SYNTHESIS -D FORMAL evn_pkg.sv evn_refresh_ledger.sv evn_refresh_pick.sv evn_refresh_power.sv evn_refresh.sv fv_refresh_sva.sv fv_refresh.sv --top fv_refresh -G MODES=1
