@@ -322,6 +322,14 @@ module evn_refresh
   ref_state_e                  state_nxt;
   ref_kind_e                   kind_r;
   ref_kind_e                   kind_nxt;
+  ref_kind_e                   offer_kind_r;
+  cmd_e                        offer_cmd_r;
+  cmd_e                        offer_cmd_nxt;
+  logic                        seq_on_r;
+  logic                        seq_forced_r;
+  logic       [ NUM_BANKS-1:0] pay_mask_r;
+  logic       [ NUM_BANKS-1:0] pay_mask_nxt;
+  logic                        pay_all_r;
   logic                        all_r;
   logic                        all_nxt;
   logic       [BANK_IDX_W-1:0] target_r;
@@ -362,20 +370,20 @@ module evn_refresh
   always_comb begin
     abort = 1'b0;
     if (!closing_r) begin
-      unique case (kind_r)
+      unique case (offer_kind_r)
         KIND_DUE:  abort = all_r ? (|i_rd_pending) : |(i_rd_pending & target_hot_r);
         KIND_PULL: abort = all_r ? work : |((i_rd_pending | i_wr_pending) & target_hot_r);
         KIND_PREP: abort = !self_go || (any_forced && !all_r && !(|(forced_r & target_hot_r)));
         default:   abort = 1'b0;
       endcase
-      if (kind_r inside {KIND_DUE, KIND_PULL} && any_forced) begin
+      if (offer_kind_r inside {KIND_DUE, KIND_PULL} && any_forced) begin
         abort = 1'b1;
       end
     end
-    if (kind_r inside {KIND_DUE, KIND_PULL, KIND_ROUND} && self_go) begin
+    if (offer_kind_r inside {KIND_DUE, KIND_PULL, KIND_ROUND} && self_go) begin
       abort = 1'b1;
     end
-    if (kind_r == KIND_SELF && (!want_self || (work && !request))) begin
+    if (offer_kind_r == KIND_SELF && (!want_self || (work && !request))) begin
       abort = 1'b1;
     end
   end
@@ -550,6 +558,12 @@ module evn_refresh
     if (!i_rst_n) begin
       state_r      <= REF_IDLE;
       kind_r       <= KIND_DUE;
+      offer_kind_r <= KIND_DUE;
+      offer_cmd_r  <= CMD_NOP;
+      seq_on_r     <= 1'b0;
+      seq_forced_r <= 1'b0;
+      pay_mask_r   <= '0;
+      pay_all_r    <= 1'b0;
       all_r        <= 1'b0;
       target_r     <= '0;
       target_hot_r <= NUM_BANKS'(1);
@@ -561,6 +575,12 @@ module evn_refresh
     end else begin
       state_r      <= state_nxt;
       kind_r       <= kind_nxt;
+      offer_kind_r <= kind_nxt;
+      offer_cmd_r  <= offer_cmd_nxt;
+      seq_on_r     <= state_nxt inside {REF_CLOSE, REF_ISSUE};
+      seq_forced_r <= (state_nxt inside {REF_CLOSE, REF_ISSUE}) && (kind_nxt == KIND_FORCED);
+      pay_mask_r   <= pay_mask_nxt;
+      pay_all_r    <= (state_nxt == REF_ISSUE) && (kind_nxt != KIND_SELF) && all_nxt;
       all_r        <= all_nxt;
       target_r     <= target_nxt;
       target_hot_r <= target_hot_nxt;
@@ -585,9 +605,38 @@ module evn_refresh
 
   assign target_full = BANK_FULL_W'(target_r);
 
+  // The command, the kind that the abort and the offer decode, the forced
+  // flag and the banks that a grant pays are registered copies formed from
+  // the next state. kind_r alone drove 92 loads, and its decode sat ahead of
+  // the arbiter's grant on the path into the ledger, which missed the clock.
+  always_comb begin
+    unique case (state_nxt)
+      REF_CLOSE:   offer_cmd_nxt = all_nxt ? CMD_PREAB : CMD_PRE;
+      REF_ISSUE: begin
+        if (kind_nxt == KIND_SELF) begin
+          offer_cmd_nxt = CMD_SRE;
+        end else begin
+          offer_cmd_nxt = all_nxt ? CMD_REFAB : CMD_REFPB;
+        end
+      end
+      REF_PD_ENTR: offer_cmd_nxt = CMD_PDE;
+      REF_PD:      offer_cmd_nxt = CMD_PDX;
+      REF_SR:      offer_cmd_nxt = CMD_SRX;
+      default:     offer_cmd_nxt = CMD_NOP;
+    endcase
+
+    pay_mask_nxt = '0;
+    if (state_nxt == REF_ISSUE && kind_nxt != KIND_SELF) begin
+      pay_mask_nxt = all_nxt ? '1 : target_hot_nxt;
+    end
+  end
+
+  // The command field holds while an abort drops the offer, and means
+  // nothing without o_ref_valid.
   always_comb begin
     o_ref_valid = 1'b0;
     o_ref       = '0;
+    o_ref.cmd   = offer_cmd_r;
     o_ref.bg    = target_full[BA_USED_W+:BG_W];
     o_ref.ba    = BA_W'(target_full[BA_USED_W-1:0]);
 
@@ -596,45 +645,29 @@ module evn_refresh
         if (abort) begin
           o_ref_valid = 1'b0;
         end else if (all_r) begin
-          o_ref.cmd   = CMD_PREAB;
           o_ref_valid = any_open && !any_busy;
         end else begin
-          o_ref.cmd   = CMD_PRE;
           o_ref_valid = |(open_r & ~i_bank_busy & target_hot_r);
         end
       end
       REF_ISSUE: begin
         if (abort) begin
           o_ref_valid = 1'b0;
-        end else if (kind_r == KIND_SELF) begin
+        end else if (offer_kind_r == KIND_SELF) begin
           // SRE also waits out an accrual in its own cycle, because the
           // ledger is held from the next cycle on and must stay at the
           // entry level.
-          o_ref.cmd   = CMD_SRE;
           o_ref_valid = !any_open && self_ok && !accrue_r && !(|accrue);
         end else if (all_r) begin
-          o_ref.cmd   = CMD_REFAB;
           o_ref_valid = i_rdy_refab;
         end else begin
-          o_ref.cmd   = CMD_REFPB;
           o_ref_valid = |(i_rdy_refpb & ~open_r & target_hot_r);
         end
       end
-      REF_PD_ENTR: begin
-        o_ref.cmd   = CMD_PDE;
-        o_ref_valid = !work && want_down && !accrue_r;
-      end
-      REF_PD: begin
-        o_ref.cmd   = CMD_PDX;
-        o_ref_valid = pd_exit;
-      end
-      REF_SR: begin
-        o_ref.cmd   = CMD_SRX;
-        o_ref_valid = sr_exit;
-      end
-      default: begin
-        o_ref_valid = 1'b0;
-      end
+      REF_PD_ENTR: o_ref_valid = !work && want_down && !accrue_r;
+      REF_PD:      o_ref_valid = pd_exit;
+      REF_SR:      o_ref_valid = sr_exit;
+      default:     o_ref_valid = 1'b0;
     endcase
   end
 
@@ -643,17 +676,13 @@ module evn_refresh
   // The flag is formed from registers alone and is not gated by the offer,
   // so that the arbiter can order its offers early. It means nothing
   // without o_ref_valid.
-  assign o_ref_forced = (state_r inside {REF_CLOSE, REF_ISSUE})
-                        && ((kind_r == KIND_FORCED) || any_forced);
+  assign o_ref_forced = seq_forced_r || (seq_on_r && any_forced);
 
   // The ledger is paid from this grant rather than from the issue broadcast,
   // so that the bank reaches it from a register and not through the
   // arbiter's slot select. Refresh commands of the init table are not paid.
-  logic refresh_offer;
-
-  assign refresh_offer = (state_r == REF_ISSUE) && (kind_r != KIND_SELF);
-  assign refab_issued  = i_ref_grant && refresh_offer && all_r;
-  assign paid          = refab_issued ? '1 : ((i_ref_grant && refresh_offer) ? target_hot_r : '0);
+  assign refab_issued = i_ref_grant && pay_all_r;
+  assign paid         = i_ref_grant ? pay_mask_r : '0;
 
   // ==========================================================================
   // Activate block and force
@@ -760,6 +789,26 @@ module evn_refresh
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     target_hot_r == NUM_BANKS'(1) << target_r && ref_bank_r == target_hot_r
       && seq_mask_r == ((state_r inside {REF_CLOSE, REF_ISSUE}) ? (all_r ? '1 : target_hot_r) : '0));
+
+  // the offer's and the ledger's copies of the sequence agree
+  logic [NUM_BANKS-1:0] pay_expected;
+
+  assign pay_expected = (state_r == REF_ISSUE && kind_r != KIND_SELF)
+                        ? (all_r ? '1 : target_hot_r) : '0;
+
+  a_offer_copies :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    offer_kind_r == kind_r && seq_on_r == (state_r inside {REF_CLOSE, REF_ISSUE})
+      && seq_forced_r == (seq_on_r && kind_r == KIND_FORCED)
+      && pay_mask_r == pay_expected && pay_all_r == (pay_expected == '1 && all_r));
+
+  // the registered command matches the state
+  a_offer_cmd :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_ref_valid |-> o_ref.cmd == (state_r == REF_CLOSE ? (all_r ? CMD_PREAB : CMD_PRE)
+      : state_r == REF_PD_ENTR ? CMD_PDE : state_r == REF_PD ? CMD_PDX
+      : state_r == REF_SR ? CMD_SRX : kind_r == KIND_SELF ? CMD_SRE
+      : all_r ? CMD_REFAB : CMD_REFPB));
 
   // grants only answer offers
   a_grant_offer :
