@@ -111,6 +111,7 @@ module evn_sched_rdq
   // ==========================================================================
   logic [     DEPTH-1:0]                 valid_r;
   logic [     DEPTH-1:0][BANK_IDX_W-1:0] bank_r;
+  logic [     DEPTH-1:0][ NUM_BANKS-1:0] bank_hot_r;
   logic [     DEPTH-1:0][     ROW_W-1:0] row_r;
   logic [     DEPTH-1:0][     COL_W-1:0] col_r;
   logic [     DEPTH-1:0][ROB_LINE_W-1:0] tag_r;
@@ -185,18 +186,19 @@ module evn_sched_rdq
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      valid_r   <= '0;
-      bank_r    <= '0;
-      row_r     <= '0;
-      col_r     <= '0;
-      tag_r     <= '0;
-      left_r    <= '0;
-      started_r <= '0;
-      age_r     <= '0;
-      over_r    <= '0;
-      mark_r    <= '0;
-      hit_r     <= '0;
-      dep_r     <= '0;
+      valid_r    <= '0;
+      bank_r     <= '0;
+      bank_hot_r <= '0;
+      row_r      <= '0;
+      col_r      <= '0;
+      tag_r      <= '0;
+      left_r     <= '0;
+      started_r  <= '0;
+      age_r      <= '0;
+      over_r     <= '0;
+      mark_r     <= '0;
+      hit_r      <= '0;
+      dep_r      <= '0;
     end else begin
       for (int e = 0; e < DEPTH; e++) begin
         // Age and age cap
@@ -232,17 +234,18 @@ module evn_sched_rdq
 
         // Push
         if (i_push && (alloc_idx == IDX_W'(e))) begin
-          valid_r[e]   <= 1'b1;
-          bank_r[e]    <= push_bank;
-          row_r[e]     <= i_piece.row;
-          col_r[e]     <= i_piece.col;
-          tag_r[e]     <= i_piece.tag;
-          left_r[e]    <= i_piece.count;
-          started_r[e] <= 1'b0;
-          age_r[e]     <= '0;
-          over_r[e]    <= (i_age_cap == '0);
-          hit_r[e]     <= push_hit;
-          dep_r[e]     <= push_dep;
+          valid_r[e]    <= 1'b1;
+          bank_r[e]     <= push_bank;
+          bank_hot_r[e] <= NUM_BANKS'(1) << push_bank;
+          row_r[e]      <= i_piece.row;
+          col_r[e]      <= i_piece.col;
+          tag_r[e]      <= i_piece.tag;
+          left_r[e]     <= i_piece.count;
+          started_r[e]  <= 1'b0;
+          age_r[e]      <= '0;
+          over_r[e]     <= (i_age_cap == '0);
+          hit_r[e]      <= push_hit;
+          dep_r[e]      <= push_dep;
         end
       end
     end
@@ -485,10 +488,13 @@ module evn_sched_rdq
   logic [NUM_BANKS-1:0][DEPTH-1:0] in_bank;
   logic [NUM_BANKS-1:0][DEPTH-1:0] bank_hits;
 
+  // The summaries read a one-hot copy of each entry's bank. The encoded
+  // field drove 38 loads here, on the path through the refresh offer and
+  // the arbiter's grant into the timers, and missed the clock.
   always_comb begin
     for (int b = 0; b < NUM_BANKS; b++) begin
       for (int e = 0; e < DEPTH; e++) begin
-        in_bank[b][e] = valid_r[e] && (bank_r[e] == BANK_IDX_W'(b));
+        in_bank[b][e] = valid_r[e] && bank_hot_r[e][b];
       end
       bank_hits[b]       = in_bank[b] & hit_r;
       o_pending[b]       = |in_bank[b];
@@ -546,6 +552,21 @@ module evn_sched_rdq
   a_no_double_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     !(i_push && i_issue && i_issue_last && (i_issue_idx == alloc_idx)));
+
+  // the one-hot copy of each bank field agrees
+  logic bank_copies_agree;
+
+  always_comb begin
+    bank_copies_agree = 1'b1;
+    for (int e = 0; e < DEPTH; e++) begin
+      if (valid_r[e] && bank_hot_r[e] != NUM_BANKS'(1) << bank_r[e]) begin
+        bank_copies_agree = 1'b0;
+      end
+    end
+  end
+
+  a_bank_copies :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) bank_copies_agree);
 `endif
 
 endmodule
