@@ -23,11 +23,13 @@ cover: mode cover
 cover: depth 48
 
 [engines]
-prove_all_bank: smtbmc yices
-power_all_bank: smtbmc yices
 cover: smtbmc yices
+prove_all_bank: smtbmc --basecase --syn yices
+prove_all_bank: smtbmc --induction --syn bitwuzla
 prove_per_bank: smtbmc --basecase --syn yices
 prove_per_bank: smtbmc --induction --syn bitwuzla
+power_all_bank: smtbmc --basecase --syn yices
+power_all_bank: smtbmc --induction --syn bitwuzla
 power_per_bank: smtbmc --basecase --syn yices
 power_per_bank: smtbmc --induction --syn bitwuzla
 
