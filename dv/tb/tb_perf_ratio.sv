@@ -6,6 +6,7 @@ module tb_perf_ratio;
 
   localparam int MAX_CHANNELS = 4;
   localparam real RATIO_TARGET = 95.0;
+  localparam longint unsigned GATED_WINDOW = 200_000;
 
   // ==========================================================================
   // Figures of one measured run
@@ -120,12 +121,32 @@ module tb_perf_ratio;
     return run;
   endfunction
 
+  // A gated ratio compares two runs of the full window. The information
+  // runs may measure a shorter window.
+  function automatic void check_window(run_t run, string label);
+    for (int c = 0; c < run.channels; c++) begin
+      if (run.cycles[c] < GATED_WINDOW) begin
+        fail($sformatf(
+             "%s: channel %0d measured %0d cycles, a gated ratio needs %0d",
+             label,
+             c,
+             run.cycles[c],
+             GATED_WINDOW
+             ));
+      end
+    end
+  endfunction
+
   // Per-channel throughput of a run over that of the run without refresh
   function automatic void compare(run_t run, run_t base, bit gated, string label);
     if (run.channels != base.channels) begin
       fail($sformatf(
            "%s: %0d channels against %0d without refresh", label, run.channels, base.channels));
       return;
+    end
+    if (gated) begin
+      check_window(base, "refresh off");
+      check_window(run, label);
     end
     for (int c = 0; c < run.channels; c++) begin
       real ratio;
@@ -159,8 +180,9 @@ module tb_perf_ratio;
     end
     for (int c = 0; c < run.channels; c++) begin
       $display(
-          "channel %0d %s: utilization %0.2f%% of peak, %0d watermark drains, %0.2f turnarounds and %0.1f writes per drain (for information, not gated)",
-          c, label, 100.0 * real'(run.bursts[c]) / real'(run.cycles[c]), run.drains[c],
+          "channel %0d %s: utilization %0.2f%% of peak over %0d cycles, %0d watermark drains, %0.2f turnarounds and %0.1f writes per drain (for information, not gated)",
+          c, label, 100.0 * real'(run.bursts[c]) / real'(run.cycles[c]), run.cycles[c],
+          run.drains[c],
           (run.drains[c] > 0) ? real'(run.turnarounds[c]) / real'(run.drains[c]) : 0.0,
           (run.drains[c] > 0) ? real'(run.drain_writes[c]) / real'(run.drains[c]) : 0.0);
     end

@@ -151,6 +151,7 @@ task automatic test_perf();
   sweep = $test$plusargs("PERF_SWEEP");
   if (!$value$plusargs("PERF_WARMUP=%d", warmup)) warmup = PERF_WARMUP;
   window = sweep ? PERF_SWEEP_WINDOW : PERF_WINDOW;
+  if ($value$plusargs("PERF_WINDOW=%d", value)) window = value;
   if ($value$plusargs("PERF_FAW=%d", value)) timing_set[T_FAW] = value;
   if ($value$plusargs("PERF_RRD=%d", value)) timing_set[T_RRD] = value;
   if ($value$plusargs("PERF_REFI=%d", value)) timing_set[T_REFI] = value;

@@ -32,17 +32,24 @@ endef
 # ============================================================================
 # Gated: 200,000 measured cycles each
 # ============================================================================
-# perf_reads_per_bank carries the utilization target.
+# perf_reads_per_bank carries the utilization target, and the refresh-cost
+# ratios gate the per-bank runs against the runs without refresh.
 $(eval $(call perf_test,perf_reads_per_bank,51,+PERF_REFRESH=per_bank +PERF_GATE))
 $(eval $(call perf_test,perf_reads_no_refresh,51,+PERF_REFRESH=off))
-$(eval $(call perf_test,perf_reads_all_bank,51,+PERF_REFRESH=all_bank))
-$(eval $(call perf_test,perf_reads_round_robin,51,+PERF_REFRESH=round_robin))
 $(eval $(call perf_test,perf_updates_per_bank,52,+PERF_REFRESH=per_bank +PERF_UPDATES=30))
 $(eval $(call perf_test,perf_updates_no_refresh,52,+PERF_REFRESH=off +PERF_UPDATES=30))
-$(eval $(call perf_test,perf_updates_all_bank,52,+PERF_REFRESH=all_bank +PERF_UPDATES=30))
-$(eval $(call perf_test,perf_updates_round_robin,52,+PERF_REFRESH=round_robin +PERF_UPDATES=30))
 $(eval $(call perf_ratio,perf_ratio_reads,perf_reads))
 $(eval $(call perf_ratio,perf_ratio_updates,perf_updates))
+
+# ============================================================================
+# All-bank and round-robin: 40,000 measured cycles each, printed only
+# ============================================================================
+# These feed only the ratios' information lines, so they take the sweep's
+# window after the same warm-up.
+$(eval $(call perf_test,perf_reads_all_bank,51,+PERF_REFRESH=all_bank +PERF_WINDOW=40000))
+$(eval $(call perf_test,perf_reads_round_robin,51,+PERF_REFRESH=round_robin +PERF_WINDOW=40000))
+$(eval $(call perf_test,perf_updates_all_bank,52,+PERF_REFRESH=all_bank +PERF_UPDATES=30 +PERF_WINDOW=40000))
+$(eval $(call perf_test,perf_updates_round_robin,52,+PERF_REFRESH=round_robin +PERF_UPDATES=30 +PERF_WINDOW=40000))
 
 # ============================================================================
 # Timing sweep: 40,000 measured cycles each, printed only
