@@ -56,10 +56,12 @@ done
 # half of the C++ of the top-level testbench. Verilator's two lifetime
 # passes and its data-flow graph pass are turned off, because on the
 # top-level testbench they took 170 s and 50 s of its 380 s and barely
-# changed the output. The C++ of the model is compiled without
-# optimization, because at -O1 a 4 MB test process alone took 350 s of CPU.
-# The runtime library is small and takes -O2.
-opt=${COV_OPT:--O0}
+# changed the output. With full unrolling and those passes on, Verilator
+# itself passed 5 GB on the four-channel testbench. The C++ of the model is
+# compiled at -O1, because at -O0 the loops of the channel run through
+# helper calls and a four-channel run was ten times slower. The runtime
+# library is small and takes -O2.
+opt=${COV_OPT:--O1}
 speed=(--unroll-count 4 --unroll-stmts 200 -fno-life -fno-life-post -fno-dfg --output-split-cfuncs 500)
 kind=()
 if [ "${BUILD_KIND:-coverage}" = coverage ]; then

@@ -54,14 +54,14 @@ $(BUILD)/%.defines: FORCE
 	@mkdir -p $(@D)
 	@[ "$$(cat $@ 2>/dev/null)" = "$(DEFINES)" ] || echo "$(DEFINES)" > $@
 
-# $(call cov_build_rule,KEY,TEST,FOLDER,KIND,TESTS)
+# $(call cov_build_rule,KEY,TEST,FOLDER,KIND,TESTS,OPTIMIZATION)
 define cov_build_rule
 $(3)/$(1).defines: DEFINES = $(call cov_defines,$(1),$(2),$(5))
 $(3)/$(1)/sim: dv/coverage/coverage.vlt dv/coverage/build.sh $(3)/$(1).defines
 	@rm -rf $(3)/$(1)
 	@echo "$(4) build $(1)"
 	@start=$$$$(date +%s); \
-	COV_OPT=$(COV_OPT) BUILD_KIND=$(4) BUILD_SLOTS='$(call cov_slots,$($(2)_TOP))' \
+	COV_OPT=$(6) BUILD_KIND=$(4) BUILD_SLOTS='$(call cov_slots,$($(2)_TOP))' \
 	  bash dv/coverage/build.sh $(3)/$(1) $($(2)_TOP) $($(2)_FILES) $(COV_JOBS) \
 	  "$(call cov_params,$(2)) $(call cov_defines,$(1),$(2),$(5))" $($(2)_C) \
 	  || { tail -40 $(3)/$(1)/build.log; echo "$(4) build $(1) failed"; exit 1; }; \
@@ -87,7 +87,7 @@ $(COV_DIR)/run/$(1).dat: $(COV_DIR)/build/$(call cov_key,$(1))/sim $(call cov_lo
 	fi
 endef
 
-$(foreach key,$(COV_KEYS),$(eval $(call cov_build_rule,$(key),$(call cov_first,$(key)),$(COV_DIR)/build,coverage,$(COV_TESTS))))
+$(foreach key,$(COV_KEYS),$(eval $(call cov_build_rule,$(key),$(call cov_first,$(key)),$(COV_DIR)/build,coverage,$(COV_TESTS),$(COV_OPT))))
 
 # Sources that each build read, written by the build
 -include $(wildcard $(COV_DIR)/build/*/sources.mk)
@@ -96,17 +96,21 @@ $(foreach test,$(COV_TESTS),$(eval $(call cov_run_rule,$(test))))
 # ============================================================================
 # Performance runs of make test
 # ============================================================================
-# With PERF_VERILATOR=1 the performance runs of make test run in a
-# Verilator build without coverage, with their own seed, plusargs and pass
-# rule. The refresh-cost ratios read their logs as before.
-PERF_VERILATOR ?= 0
+# The performance runs of make test run in one Verilator build without
+# coverage, each with its own seed, plusargs and pass rule, and the
+# refresh-cost ratios read their logs as before. PERF_VERILATOR=0 runs them
+# in the simulator of the other tests, which takes some two hours of CPU for
+# a 200,000-cycle window. The model's C++ is optimized (PERF_OPT), because
+# these builds run long and are few.
+PERF_VERILATOR ?= 1
+PERF_OPT       ?= -O1
 FAST_TESTS   := $(if $(filter 1,$(PERF_VERILATOR)),$(filter perf_reads_% perf_updates_% perf_sweep_%,$(TESTS)))
 FAST_DIR     := $(BUILD)/verilator
 FAST_KEYS    := $(sort $(foreach test,$(FAST_TESTS),$(call cov_key,$(test))))
 fast_first    = $(firstword $(foreach test,$(FAST_TESTS),$(if $(filter $(1),$(call cov_key,$(test))),$(test))))
 fast_sim      = $(FAST_DIR)/$(call cov_key,$(1))/sim
 
-$(foreach key,$(FAST_KEYS),$(eval $(call cov_build_rule,$(key),$(call fast_first,$(key)),$(FAST_DIR),plain,$(FAST_TESTS))))
+$(foreach key,$(FAST_KEYS),$(eval $(call cov_build_rule,$(key),$(call fast_first,$(key)),$(FAST_DIR),plain,$(FAST_TESTS),$(PERF_OPT))))
 -include $(wildcard $(FAST_DIR)/*/sources.mk)
 $(foreach test,$(FAST_TESTS),$(eval $(test)_CMD = $(call fast_sim,$(test)) +verilator+seed+$($(test)_SEED) \
   $(if $(strip $($(test)_RANDSTATE)),+verilator+rand+reset+2) $(filter-out -G%,$(call cov_args,$(test)))))
