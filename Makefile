@@ -25,18 +25,21 @@ TESTS :=
 -include $(sort $(wildcard dv/*/tests*.mk dv/unit/*/tests.mk))
 KNOWN_FAIL := $(shell sed -e 's/\#.*//' dv/known_failures.txt 2>/dev/null)
 
-.PHONY: all lint test elab model clean FORCE
+.PHONY: all lint test test-first elab model clean FORCE
 all: lint test elab
 
 # Longest tests first, in the order of their last measured times, so that
-# a parallel run does not end on one long test. The rest follow in the order
-# of their files. make test-times prints the times of the last run.
-TEST_FIRST := perf_reads_per_bank perf_reads_round_robin perf_reads_all_bank \
-              perf_reads_no_refresh perf_updates_per_bank perf_updates_round_robin \
-              perf_updates_all_bank perf_updates_no_refresh top_random_4ch_a \
-              top_random_4ch_b top_random_4ch_q32 top_random_4ch_b8 perf_sweep_faw30_rrd6_rfcpb70 \
+# a parallel run does not end on one long test. The performance runs come
+# first because they wait for their Verilator build. The rest follow in the
+# order of their files. make test-times prints the times of the last run,
+# and make test-first runs only the tests named here, which CI names ahead
+# of the mutants so that they start first.
+TEST_FIRST := perf_reads_per_bank perf_reads_no_refresh perf_updates_per_bank \
+              perf_updates_no_refresh perf_reads_round_robin perf_reads_all_bank \
+              perf_updates_round_robin perf_updates_all_bank perf_sweep_faw30_rrd6_rfcpb70 \
               perf_sweep_faw30_rrd6 perf_sweep_rfcpb70 perf_sweep_refi78 perf_sweep_faw10_rrd2 \
-              perf_sweep_faw5_rrd1
+              perf_sweep_faw5_rrd1 top_fallback_age top_srx_limit_4ch top_hist_wrap_4ch \
+              top_random_4ch_a top_random_4ch_b top_random_4ch_q32 top_random_4ch_b8
 TEST_ORDER := $(filter $(TESTS),$(TEST_FIRST)) $(filter-out $(TEST_FIRST),$(TESTS))
 
 $(BUILD)/test/%.status: FORCE
@@ -53,6 +56,8 @@ $(BUILD)/test/%.status: FORCE
 	echo $$result > $@; \
 	if [ $$result = pass ]; then echo "PASS $*  ($$seconds s)"; \
 	else echo "FAIL $*  ($$seconds s, log: $(BUILD)/test/$*.log)"; fi
+
+test-first: $(addprefix $(BUILD)/test/,$(addsuffix .status,$(filter $(TESTS),$(TEST_FIRST))))
 
 test: $(addprefix $(BUILD)/test/,$(addsuffix .status,$(TEST_ORDER)))
 	@pass=0; fail=0; known=0; \

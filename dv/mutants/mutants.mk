@@ -8,33 +8,46 @@ MUTANT_UNITS    ?= host amap common sched cmdref rob pool top
 MUTANT_TABLE    := dv/mutants/mutants.tsv
 MUTANT_DIR      := $(BUILD)/mutants
 # A row with a ninth column is waived, and that column gives the reason.
-MUTANT_ROWS      = $(shell awk -F'\t' -v units=" $(MUTANT_UNITS) " \
-                     '!/^\#/ && index(units, " " $$2 " ") && $$9 == "" { print $$1 }' $(MUTANT_TABLE))
-MUTANT_TESTS     = $(shell awk -F'\t' -v units=" $(MUTANT_UNITS) " \
-                     '!/^\#/ && index(units, " " $$2 " ") && $$9 == "" { print $$8 }' $(MUTANT_TABLE) | sort -u)
-MUTANT_WAIVED    = $(shell awk -F'\t' '!/^\#/ && $$9 != "" { print $$1 }' $(MUTANT_TABLE))
+MUTANT_LIST     := $(shell awk -F'\t' -v units=" $(MUTANT_UNITS) " \
+                     '!/^\#/ && index(units, " " $$2 " ") && $$9 == "" { print $$1 ":" $$2 ":" $$8 }' $(MUTANT_TABLE))
+MUTANT_ROWS     := $(foreach row,$(MUTANT_LIST),$(word 1,$(subst :, ,$(row))))
+MUTANT_WAIVED   := $(shell awk -F'\t' '!/^\#/ && $$9 != "" { print $$1 }' $(MUTANT_TABLE))
+MUTANT_RESULTS  := $(addprefix $(MUTANT_DIR)/,$(addsuffix .result,$(MUTANT_ROWS)))
 
-# Rows start in the order of their tests' base run times, longest first, so
-# the run does not end on a long test started last.
+# ============================================================================
+# Rows
+# ============================================================================
+# A row waits for its test's run on the unchanged RTL, which is the run of
+# make test, so make test mutants runs each test once on the RTL. A row
+# whose test fails unchanged cannot run and is not killed.
+define mutant_rule
+$(MUTANT_DIR)/$(1).result: $(BUILD)/test/$(3).status FORCE
+	@mkdir -p $$(@D)
+	@start=$$$$(date +%s); \
+	if [ "$$$$(cat $$<)" = pass ]; then \
+	  MUTANT_DIR=$(MUTANT_DIR) dv/mutants/run.sh $(1) > $$@; \
+	else \
+	  echo "$(1) $(2) base-fails $(3)" > $$@; \
+	fi; \
+	echo "mutant $$$$(cat $$@)  ($$$$(( $$$$(date +%s) - start )) s)"
+endef
+mutant_field = $(word $(2),$(subst :, ,$(1)))
+$(foreach row,$(MUTANT_LIST),$(eval $(call mutant_rule,$(call mutant_field,$(row),1),$(call mutant_field,$(row),2),$(call mutant_field,$(row),3))))
+
+# ============================================================================
+# Summary
+# ============================================================================
 .PHONY: mutants
-mutants:
-	@rows="$(strip $(MUTANT_ROWS))"; tests="$(strip $(MUTANT_TESTS))"; \
-	[ -n "$$rows" ] || { echo "no unit has joined"; echo "0 killed, 0 survived"; exit 0; }; \
-	$(MAKE) -s --no-print-directory -j $(JOBS) BUILD=$(MUTANT_DIR)/base \
-	  $(foreach test,$(MUTANT_TESTS),$(MUTANT_DIR)/base/test/$(test).status) >/dev/null; \
-	for test in $$tests; do \
-	  [ "$$(cat $(MUTANT_DIR)/base/test/$$test.status)" = pass ] \
-	    || { echo "$$test fails without a fault, so its rows cannot run"; exit 1; }; \
-	done; \
-	for row in $$rows; do \
-	  test=$$(awk -F'\t' -v id="$$row" '!/^#/ && $$1 == id { print $$8 }' $(MUTANT_TABLE)); \
-	  echo "$$(cat $(MUTANT_DIR)/base/test/$$test.time 2>/dev/null || echo 0) $$row"; \
-	done | sort -rn | cut -d' ' -f2 \
-	  | MUTANT_DIR=$(MUTANT_DIR) xargs -P $(JOBS) -n 1 dv/mutants/run.sh \
-	  | sort >$(MUTANT_DIR)/results.txt; \
-	cat $(MUTANT_DIR)/results.txt; \
-	for row in $(MUTANT_WAIVED); do echo "$$row waived"; done; \
+mutants: $(MUTANT_RESULTS)
+	@for row in $(MUTANT_WAIVED); do echo "$$row waived"; done; \
+	rows=$(words $(MUTANT_ROWS)); \
+	cat $(MUTANT_RESULTS) /dev/null | sort > $(MUTANT_DIR)/results.txt; \
 	killed=$$(grep -c ' killed ' $(MUTANT_DIR)/results.txt); \
-	survived=$$(grep -c ' survived ' $(MUTANT_DIR)/results.txt); \
-	echo "$$killed killed, $$survived survived"; \
-	[ "$$killed" -eq "$$(echo $$rows | wc -w)" ]
+	other=$$(grep -vc ' killed ' $(MUTANT_DIR)/results.txt); \
+	grep -v ' killed ' $(MUTANT_DIR)/results.txt; \
+	echo "$$killed killed, $$other not killed"; \
+	if [ "$$other" -eq 0 ] && [ "$$killed" -eq "$$rows" ]; then \
+	  echo "mutants passed"; \
+	else \
+	  echo "mutants failed"; exit 1; \
+	fi

@@ -9,10 +9,11 @@ set -uo pipefail
 cd "$(dirname "$0")/../.."
 
 id=$1
-# Wall-clock limit of one row. The rows run eight at a time, and a
-# four-channel test then takes up to about eight minutes before its fault
-# shows.
-limit=${MUTANT_TIMEOUT:-900}
+# Wall-clock limit of one row. It only ends a hung run, and a row that
+# reaches it is not killed. The rows run beside the tests of make test, so
+# the limit is about four times the longest four-channel base run seen
+# (455 s).
+limit=${MUTANT_TIMEOUT:-1800}
 copy=${MUTANT_DIR:-build/mutants}/$id
 
 IFS=$'\t' read -r _ unit file line _ old new test \
