@@ -4,7 +4,7 @@
 
 COV_DIR     := $(BUILD)/coverage
 COV_JOBS    ?= 4
-COV_OPT     ?= -O0
+COV_OPT     ?= -O1
 COV_EXCLUDE := dv/coverage/exclusions.txt
 COV_POINTS  := dv/coverage/cover_points.txt
 COV_REPORT  := dv/coverage/report.py
