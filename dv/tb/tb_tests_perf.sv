@@ -117,6 +117,7 @@ endtask
 task automatic test_perf();
   string                  refresh;
   string                  label;
+  string                  gate_note;
   logic            [31:0] ref_value;
   int unsigned            percent;
   int unsigned            warmup;
@@ -166,6 +167,11 @@ task automatic test_perf();
   if (gate && (sweep || window < PERF_WINDOW))
     $fatal(1, "a gated run measures %0d cycles", PERF_WINDOW);
   label = $sformatf("refresh %s, %0d%% row updates", refresh, percent);
+
+  // Not a conditional between string literals, whose shorter arm Verilator
+  // pads with spaces
+  if (gate) gate_note = "";
+  else gate_note = ", not gated here";
 
   start_phase(ref_value);
   if (!ref_value[REF_ENABLE_BIT]) device_timing(T_REFI, LAG_OFF_TCK);
@@ -253,8 +259,8 @@ task automatic test_perf();
              writes[c], cycles);
     $display(
         "channel %0d utilization: %0.2f%% of peak (target %0.0f%%%s), %0d RD and %0d WR, engine counter %0d",
-        c, utilization, PERF_UTIL_TARGET, gate ? "" : ", not gated here", bursts[c] - writes[c],
-        writes[c], engine_end[c] - engine_start[c]);
+        c, utilization, PERF_UTIL_TARGET, gate_note, bursts[c] - writes[c], writes[c],
+        engine_end[c] - engine_start[c]);
     begin
       int unsigned drains;
       int unsigned turnarounds;
