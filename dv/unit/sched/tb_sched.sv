@@ -269,6 +269,7 @@ module tb_sched #(
   // refresh stand-in
   refresh_state_e                 rf_state;
   int                             rf_bank;
+  logic           [NUM_BANKS-1:0] rf_banks;
   bit                             rf_all;
   int                             rf_start;
   int                             rf_bound;
@@ -1106,6 +1107,10 @@ module tb_sched #(
     phy_cmd_t next_cmd;
     bit       close_done;
 
+    // The bank masks are written whole. Verilator kept only the last of the
+    // nonblocking bit writes of a loop to act_block, which the test process
+    // also writes, so an all-bank force blocked one bank.
+
     next_cmd = '0;
     case (rf_state)
       RF_IDLE: begin
@@ -1116,13 +1121,15 @@ module tb_sched #(
           rf_start   = cyc + 1;
           rf_state   = RF_CLOSE;
           rf_bound   = rf_all ? ALL_REF_BOUND : bank_ref_bound(rf_bank, rf_start);
+          rf_banks   = '0;
           for (int b = 0; b < NUM_BANKS; b++) begin
             if (rf_all || b == rf_bank) begin
               force_since[b] = cyc + 1;
-              act_block[b]  <= 1'b1;
-              bank_force[b] <= 1'b1;
+              rf_banks[b]    = 1'b1;
             end
           end
+          act_block  <= act_block | rf_banks;
+          bank_force <= bank_force | rf_banks;
         end
       end
       RF_CLOSE: begin
@@ -1143,12 +1150,10 @@ module tb_sched #(
           rf_state = RF_IDLE;
           rf_count++;
           for (int b = 0; b < NUM_BANKS; b++) begin
-            if (rf_all || b == rf_bank) begin
-              force_since[b] = NEVER;
-              act_block[b]  <= 1'b0;
-              bank_force[b] <= 1'b0;
-            end
+            if (rf_all || b == rf_bank) force_since[b] = NEVER;
           end
+          act_block  <= act_block & ~rf_banks;
+          bank_force <= bank_force & ~rf_banks;
         end
       end
       default: ;
@@ -2140,7 +2145,7 @@ module tb_sched #(
     int start;
     int last;
     stay_on = 1'b1;
-    for (int b = 0; b < NUM_BANKS; b++) act_block[b] <= 1'b1;
+    act_block <= '1;
     // The oldest read goes to the last bank group, and row hits in the first
     // two groups can fill the column slot for a hundred cycles after the stay
     push_read(NUM_BANKS - 1, 30, 0, 3);
@@ -2155,7 +2160,7 @@ module tb_sched #(
     stay_power(CMD_SRX);
     stay_on  = 1'b0;
     stay_end = cyc;
-    for (int b = 0; b < NUM_BANKS; b++) act_block[b] <= 1'b0;
+    act_block <= '0;
     start = cyc;
     wait_until_done("stay", 4000);
     last = 0;
