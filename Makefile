@@ -214,6 +214,10 @@ pool_prep_PNR_TOP  := evn_pool_prep
 pool_in_PNR_TOP    := evn_pool_in
 pool_acc_PNR_TOP   := evn_pool_acc
 pool_acc_PNR_PARAMS := MAX_CHUNKS=1
+# Hold padding at the accumulator's inputs lands on nets that setup paths
+# share, and routing then took the last 1.5 ps of one of them at WC. The
+# repair keeps 30 ps of setup in hand so that the padding cannot use it up.
+pool_acc_PNR_VARS  := SETUP_SLACK_MARGIN=30
 pool_out_PNR_TOP   := evn_pool_out
 pool_PNR_TOP       := evn_pool
 pool_PNR_PARAMS    := DIM_LIMIT=128
@@ -277,12 +281,13 @@ PNR_FLOW_RESULTS = $(call pnr_results,$*)
 PNR_FLOW_KEEP    = -o $(PNR_FLOW_RESULTS)/1_2_yosys.v -o $(PNR_FLOW_RESULTS)/1_2_yosys.sdc
 
 # A block may name a script of its own to run after clock tree synthesis
-# (NAME_PNR_POST_CTS), which joins its checksum, as do a parent's settings and
-# the abstract views of its hard blocks.
+# (NAME_PNR_POST_CTS) and set flow variables of its own (NAME_PNR_VARS, as
+# NAME=VALUE words). Both join its checksum, as do a parent's settings and the
+# abstract views of its hard blocks.
 $(BUILD)/pnr/%/flow.rpt: $(BUILD)/pnr/%/synth/netlist.v $(PNR_CONFIG) $(PNR_HOOKS) $(SYNTH_SDC) \
                          $$($$*_PNR_POST_CTS) $$(call pnr_config,$$*)
 	@inputs="$$(tail -n +2 $< | cat - $(PNR_CONFIG) $(PNR_HOOKS) $(SYNTH_SDC) | cksum) $(strip \
-	  $($*_PNR_UTIL) $(if $($*_PNR_POST_CTS),$$(cksum < $($*_PNR_POST_CTS))) \
+	  $($*_PNR_UTIL) $($*_PNR_VARS) $(if $($*_PNR_POST_CTS),$$(cksum < $($*_PNR_POST_CTS))) \
 	  $(if $(filter-out $(PNR_CONFIG),$(call pnr_config,$*)),$$(cat $(call pnr_config,$*) \
 	    $(foreach stem,$(call pnr_hard_stems,$*),$(stem).lef $(stem)_WC.lib $(stem)_BC.lib) | cksum)))"; \
 	if [ "$$inputs" = "$$(cat $(@D)/flow/inputs.sum 2>/dev/null)" ]; then \
@@ -297,6 +302,7 @@ $(BUILD)/pnr/%/flow.rpt: $(BUILD)/pnr/%/synth/netlist.v $(PNR_CONFIG) $(PNR_HOOK
 	fi; \
 	start=$$(date +%s); \
 	if ( $(call pnr_flow_cmd,$(@D)/flow,$(call pnr_config,$*),$($*_PNR_TOP),$<,$($*_PNR_UTIL)) -j1 \
+	       $($*_PNR_VARS) \
 	       $(if $($*_PNR_POST_CTS),POST_CTS_TCL=$(abspath $($*_PNR_POST_CTS))) \
 	       $(if $($*_PNR_HARD),HARD_BLOCKS='$(call pnr_hard_stems,$*)') $$resume ) \
 	     >> $(@D)/flow.log 2>&1; then \
@@ -313,7 +319,7 @@ $(BUILD)/pnr/%/abstract.rpt: $(BUILD)/pnr/%/flow.rpt
 	@if [ ! -f $< ]; then echo "abstract $*: no finished layout"; exit 1; fi
 	@for corner in WC BC; do \
 	  ( $(call pnr_flow_cmd,$(@D)/flow,$(call pnr_config,$*),$($*_PNR_TOP),$(BUILD)/pnr/$*/synth/netlist.v,$($*_PNR_UTIL),generate_abstract) \
-	      -j1 $(PNR_FLOW_KEEP) CORNERS=$$corner > $(@D)/abstract_$$corner.log 2>&1; \
+	      -j1 $(PNR_FLOW_KEEP) $($*_PNR_VARS) CORNERS=$$corner > $(@D)/abstract_$$corner.log 2>&1; \
 	    echo $$? > $(@D)/abstract_$$corner.rc ) & \
 	done; wait
 	@if [ "$$(cat $(@D)/abstract_WC.rc $(@D)/abstract_BC.rc)" = "$$(printf '0\n0')" ] && \
