@@ -313,24 +313,21 @@ $(BUILD)/pnr/%/flow.rpt: $(BUILD)/pnr/%/synth/netlist.v $(PNR_CONFIG) $(PNR_HOOK
 	  rm -f $@; echo "layout $*: failed (log: $(@D)/flow.log)"; \
 	fi
 
-# Abstract views of a hard block, from its routed layout. The timing model
-# of a large block takes some ten minutes a corner on one thread, so the two
-# corners are written side by side. Both runs write the same LEF view.
+# Abstract views of a hard block, from its routed layout. Both corners are
+# written in one run, because the layout's SDC names the slow library in its
+# driving cells and a run that loads the BC corner alone stops reading it.
 $(BUILD)/pnr/%/abstract.rpt: $(BUILD)/pnr/%/flow.rpt
 	@if [ ! -f $< ]; then echo "abstract $*: no finished layout"; exit 1; fi
-	@for corner in WC BC; do \
-	  ( $(call pnr_flow_cmd,$(@D)/flow,$(call pnr_config,$*),$($*_PNR_TOP),$(BUILD)/pnr/$*/synth/netlist.v,$($*_PNR_UTIL),generate_abstract) \
-	      -j1 $(PNR_FLOW_KEEP) $($*_PNR_VARS) CORNERS=$$corner > $(@D)/abstract_$$corner.log 2>&1; \
-	    echo $$? > $(@D)/abstract_$$corner.rc ) & \
-	done; wait
-	@if [ "$$(cat $(@D)/abstract_WC.rc $(@D)/abstract_BC.rc)" = "$$(printf '0\n0')" ] && \
+	@rm -f $(@D)/abstract_*.log $(@D)/abstract_*.rc
+	@if $(call pnr_flow_cmd,$(@D)/flow,$(call pnr_config,$*),$($*_PNR_TOP),$(BUILD)/pnr/$*/synth/netlist.v,$($*_PNR_UTIL),generate_abstract) \
+	      -j1 $(PNR_FLOW_KEEP) $($*_PNR_VARS) > $(@D)/abstract.log 2>&1 && \
 	     [ "$$(tail -n 1 $(PNR_FLOW_RESULTS)/$($*_PNR_TOP).lef)" = "END LIBRARY" ] && \
 	     for view in _WC.lib _BC.lib; do \
 	       [ -s $(PNR_FLOW_RESULTS)/$($*_PNR_TOP)$$view ] || exit 1; done; then \
 	  cksum $(PNR_FLOW_RESULTS)/$($*_PNR_TOP).lef $(PNR_FLOW_RESULTS)/$($*_PNR_TOP)_*.lib > $@; \
 	  echo "abstract $*: written"; \
 	else \
-	  rm -f $@; echo "abstract $*: failed (logs: $(@D)/abstract_*.log)"; exit 1; \
+	  rm -f $@; echo "abstract $*: failed (log: $(@D)/abstract.log)"; exit 1; \
 	fi
 
 # The routed netlist against the RTL of the same block
