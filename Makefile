@@ -219,6 +219,10 @@ pool_prep_PNR_TOP  := evn_pool_prep
 pool_in_PNR_TOP    := evn_pool_in
 pool_acc_PNR_TOP   := evn_pool_acc
 pool_acc_PNR_PARAMS := MAX_CHUNKS=1
+# Hold padding at the accumulator's inputs lands on nets that setup paths
+# share, and routing then took the last 1.5 ps of one of them at WC. The
+# repair keeps 30 ps of setup in hand so that the padding cannot use it up.
+pool_acc_PNR_VARS  := SETUP_SLACK_MARGIN=30
 pool_out_PNR_TOP   := evn_pool_out
 pool_PNR_TOP       := evn_pool
 pool_PNR_PARAMS    := DIM_LIMIT=128
@@ -282,12 +286,14 @@ PNR_FLOW_RESULTS = $(call pnr_results,$*)
 PNR_FLOW_KEEP    = -o $(PNR_FLOW_RESULTS)/1_2_yosys.v -o $(PNR_FLOW_RESULTS)/1_2_yosys.sdc
 
 # A block may name a script of its own to run after clock tree synthesis
-# (NAME_PNR_POST_CTS), which joins its checksum, as do a parent's settings and
-# the abstract views of its hard blocks.
+# (NAME_PNR_POST_CTS) and set flow variables of its own (NAME_PNR_VARS, as
+# NAME=VALUE words). Both join its checksum, as do a parent's settings and the
+# abstract views of its hard blocks. A change to this file reruns the
+# comparison, which leaves a layout with unchanged inputs standing.
 $(BUILD)/pnr/%/flow.rpt: $(BUILD)/pnr/%/synth/netlist.v $(PNR_CONFIG) $(PNR_HOOKS) $(SYNTH_SDC) \
-                         $$($$*_PNR_POST_CTS) $$(call pnr_config,$$*)
+                         $$($$*_PNR_POST_CTS) $$(call pnr_config,$$*) Makefile
 	@inputs="$$(tail -n +2 $< | cat - $(PNR_CONFIG) $(PNR_HOOKS) $(SYNTH_SDC) | cksum) $(strip \
-	  $($*_PNR_UTIL) $(if $($*_PNR_POST_CTS),$$(cksum < $($*_PNR_POST_CTS))) \
+	  $($*_PNR_UTIL) $($*_PNR_VARS) $(if $($*_PNR_POST_CTS),$$(cksum < $($*_PNR_POST_CTS))) \
 	  $(if $(filter-out $(PNR_CONFIG),$(call pnr_config,$*)),$$(cat $(call pnr_config,$*) \
 	    $(foreach stem,$(call pnr_hard_stems,$*),$(stem).lef $(stem)_WC.lib $(stem)_BC.lib) | cksum)))"; \
 	if [ "$$inputs" = "$$(cat $(@D)/flow/inputs.sum 2>/dev/null)" ]; then \
@@ -302,6 +308,7 @@ $(BUILD)/pnr/%/flow.rpt: $(BUILD)/pnr/%/synth/netlist.v $(PNR_CONFIG) $(PNR_HOOK
 	fi; \
 	start=$$(date +%s); \
 	if ( $(call pnr_flow_cmd,$(@D)/flow,$(call pnr_config,$*),$($*_PNR_TOP),$<,$($*_PNR_UTIL)) -j1 \
+	       $($*_PNR_VARS) \
 	       $(if $($*_PNR_POST_CTS),POST_CTS_TCL=$(abspath $($*_PNR_POST_CTS))) \
 	       $(if $($*_PNR_HARD),HARD_BLOCKS='$(call pnr_hard_stems,$*)') $$resume ) \
 	     >> $(@D)/flow.log 2>&1; then \
@@ -311,24 +318,21 @@ $(BUILD)/pnr/%/flow.rpt: $(BUILD)/pnr/%/synth/netlist.v $(PNR_CONFIG) $(PNR_HOOK
 	  rm -f $@; echo "layout $*: failed (log: $(@D)/flow.log)"; \
 	fi
 
-# Abstract views of a hard block, from its routed layout. The timing model
-# of a large block takes some ten minutes a corner on one thread, so the two
-# corners are written side by side. Both runs write the same LEF view.
+# Abstract views of a hard block, from its routed layout. Both corners are
+# written in one run, because the layout's SDC names the slow library in its
+# driving cells and a run that loads the BC corner alone stops reading it.
 $(BUILD)/pnr/%/abstract.rpt: $(BUILD)/pnr/%/flow.rpt
 	@if [ ! -f $< ]; then echo "abstract $*: no finished layout"; exit 1; fi
-	@for corner in WC BC; do \
-	  ( $(call pnr_flow_cmd,$(@D)/flow,$(call pnr_config,$*),$($*_PNR_TOP),$(BUILD)/pnr/$*/synth/netlist.v,$($*_PNR_UTIL),generate_abstract) \
-	      -j1 $(PNR_FLOW_KEEP) CORNERS=$$corner > $(@D)/abstract_$$corner.log 2>&1; \
-	    echo $$? > $(@D)/abstract_$$corner.rc ) & \
-	done; wait
-	@if [ "$$(cat $(@D)/abstract_WC.rc $(@D)/abstract_BC.rc)" = "$$(printf '0\n0')" ] && \
+	@rm -f $(@D)/abstract_*.log $(@D)/abstract_*.rc
+	@if $(call pnr_flow_cmd,$(@D)/flow,$(call pnr_config,$*),$($*_PNR_TOP),$(BUILD)/pnr/$*/synth/netlist.v,$($*_PNR_UTIL),generate_abstract) \
+	      -j1 $(PNR_FLOW_KEEP) $($*_PNR_VARS) > $(@D)/abstract.log 2>&1 && \
 	     [ "$$(tail -n 1 $(PNR_FLOW_RESULTS)/$($*_PNR_TOP).lef)" = "END LIBRARY" ] && \
 	     for view in _WC.lib _BC.lib; do \
 	       [ -s $(PNR_FLOW_RESULTS)/$($*_PNR_TOP)$$view ] || exit 1; done; then \
 	  cksum $(PNR_FLOW_RESULTS)/$($*_PNR_TOP).lef $(PNR_FLOW_RESULTS)/$($*_PNR_TOP)_*.lib > $@; \
 	  echo "abstract $*: written"; \
 	else \
-	  rm -f $@; echo "abstract $*: failed (logs: $(@D)/abstract_*.log)"; exit 1; \
+	  rm -f $@; echo "abstract $*: failed (log: $(@D)/abstract.log)"; exit 1; \
 	fi
 
 # The routed netlist against the RTL of the same block
