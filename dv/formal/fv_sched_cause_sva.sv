@@ -65,20 +65,20 @@ module fv_sched_cause_sva
   // Oldest request
   // ==========================================================================
   // Taken from the order matrices, a write ahead of a read of equal age
-  logic [RQ_DEPTH-1:0]            rq_oldest;
-  logic [WQ_DEPTH-1:0]            wq_oldest;
-  logic [   AGE_W-1:0]            rq_oldest_age;
-  logic [   AGE_W-1:0]            wq_oldest_age;
-  logic                           old_valid;
-  logic                           old_wr;
-  logic [    ID_W-1:0]            old_id;
-  logic [BANK_IDX_W-1:0]          old_bank;
-  logic [   ROW_W-1:0]            old_row;
-  logic                           old_started;
-  logic                           old_over;
-  logic [   AGE_W-1:0]            old_age;
-  logic [RQ_IDX_W-1:0]            old_rd_idx;
-  logic [WQ_IDX_W-1:0]            old_wr_idx;
+  logic [  RQ_DEPTH-1:0] rq_oldest;
+  logic [  WQ_DEPTH-1:0] wq_oldest;
+  logic [     AGE_W-1:0] rq_oldest_age;
+  logic [     AGE_W-1:0] wq_oldest_age;
+  logic                  old_valid;
+  logic                  old_wr;
+  logic [      ID_W-1:0] old_id;
+  logic [BANK_IDX_W-1:0] old_bank;
+  logic [     ROW_W-1:0] old_row;
+  logic                  old_started;
+  logic                  old_over;
+  logic [     AGE_W-1:0] old_age;
+  logic [  RQ_IDX_W-1:0] old_rd_idx;
+  logic [  WQ_IDX_W-1:0] old_wr_idx;
 
   always_comb begin
     rq_oldest_age = '0;
@@ -132,10 +132,10 @@ module fv_sched_cause_sva
   // WR to its bank for a PRE, an ACT to any bank or a close of its bank for
   // an ACT, and an ACT to its bank or any RD or WR for a burst. Its own PRE
   // and ACT are those that move it on, whoever they were picked for.
-  logic [          1:0] phase;
-  logic [          1:0] own;
-  logic [          1:0] cause;
-  logic                 quiet;
+  logic [1:0] phase;
+  logic [1:0] own;
+  logic [1:0] cause;
+  logic       quiet;
 
   always_comb begin
     if (old_started) begin
@@ -166,7 +166,8 @@ module fv_sched_cause_sva
                    && i_issue[s].row == old_row);
       unique case (phase)
         2'd0: cause[s] = bank == old_bank && (col || i_issue[s].cmd == CMD_ACT);
-        2'd1: cause[s] = (i_issue[s].cmd == CMD_ACT)
+        2'd1:
+        cause[s] = (i_issue[s].cmd == CMD_ACT)
                          || (bank == old_bank && (i_issue[s].cmd == CMD_PRE
                                                   || (col && i_issue[s].ap)));
         default: cause[s] = col || (bank == old_bank && i_issue[s].cmd == CMD_ACT);
@@ -200,7 +201,7 @@ module fv_sched_cause_sva
   always_comb begin
     same       = quiet && (loud_r == '0) && old_valid && old_valid_r && (old_id == old_id_r)
                  && (old_age != '1);
-    held       = !old_wr && !old_started && i_reads_held;
+    held = !old_wr && !old_started && i_reads_held;
     settle_nxt = (same && old_over) ? settle_r : '0;
     if (same && old_over && 32'(settle_nxt) < SETTLE) begin
       settle_nxt = settle_nxt + 1'b1;

@@ -11,22 +11,22 @@ module fv_sched_open
     parameter int CAP_MAX   = 4,
     parameter int COUNT_MAX = 2
 ) (
-    input logic                      i_clk,
-    input logic                      i_rst_n,
-    input sched_cfg_t                i_cfg,
-    input logic                      i_rd_valid,
-    input rd_piece_t                 i_rd,
-    input logic                      i_wr_valid,
-    input wr_burst_t                 i_wr,
-    input logic                      i_fence_wait,
-    input logic                      i_col_grant,
-    input logic                      i_row_grant,
-    input logic      [NUM_BANKS-1:0] i_rdy_act,
-    input logic      [NUM_BANKS-1:0] i_rdy_pre,
-    input logic      [NUM_BANKS-1:0] i_rdy_rd,
-    input logic      [NUM_BANKS-1:0] i_rdy_wr,
-    input logic      [NUM_BANKS-1:0] i_act_block,
-    input logic      [NUM_BANKS-1:0] i_bank_force
+    input logic                       i_clk,
+    input logic                       i_rst_n,
+    input sched_cfg_t                 i_cfg,
+    input logic                       i_rd_valid,
+    input rd_piece_t                  i_rd,
+    input logic                       i_wr_valid,
+    input wr_burst_t                  i_wr,
+    input logic                       i_fence_wait,
+    input logic                       i_col_grant,
+    input logic                       i_row_grant,
+    input logic       [NUM_BANKS-1:0] i_rdy_act,
+    input logic       [NUM_BANKS-1:0] i_rdy_pre,
+    input logic       [NUM_BANKS-1:0] i_rdy_rd,
+    input logic       [NUM_BANKS-1:0] i_rdy_wr,
+    input logic       [NUM_BANKS-1:0] i_act_block,
+    input logic       [NUM_BANKS-1:0] i_bank_force
 );
 
   localparam int CAP_W = $clog2(CAP_MAX + 1);
@@ -37,19 +37,19 @@ module fv_sched_open
   // ==========================================================================
   // Unit under proof
   // ==========================================================================
-  logic                 rd_credit;
-  logic                 wr_credit;
-  logic                 col_valid;
-  phy_cmd_t             col;
-  logic                 col_grant;
-  logic                 row_valid;
-  phy_cmd_t             row;
-  logic                 row_grant;
-  logic       [    1:0] issue_valid;
-  phy_cmd_t   [    1:0] issue;
-  sched_cfg_t           cfg;
-  rd_piece_t            rd;
-  wr_burst_t            wr;
+  logic             rd_credit;
+  logic             wr_credit;
+  logic             col_valid;
+  phy_cmd_t         col;
+  logic             col_grant;
+  logic             row_valid;
+  phy_cmd_t         row;
+  logic             row_grant;
+  logic       [1:0] issue_valid;
+  phy_cmd_t   [1:0] issue;
+  sched_cfg_t       cfg;
+  rd_piece_t        rd;
+  wr_burst_t        wr;
 
   evn_sched #(
       .NUM_BANKS(NUM_BANKS),
@@ -205,9 +205,9 @@ module fv_sched_open
   // Credits held, queued and in flight add up to the queue depth, the queue
   // counts match the valid entries, and queue entries hold only the banks,
   // rows and burst counts pushed
-  logic         env_ok;
-  int unsigned  rq_valid_count;
-  int unsigned  wq_valid_count;
+  logic        env_ok;
+  int unsigned rq_valid_count;
+  int unsigned wq_valid_count;
 
   always_comb begin
     rq_valid_count = $countones(u_sched.rq_valid);

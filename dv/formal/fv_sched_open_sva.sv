@@ -71,7 +71,7 @@ module fv_sched_open_sva
         logic [BG_W-1:0] group;
         group = BG_W'(i_rq_bank[e] >> BA_USED_W);
         open_bad |= i_close[i_rq_bank[e]] || act_bank[i_rq_bank[e]];
-        run_bad  |= group_runs[group] || !i_rq_hit[e];
+        run_bad |= group_runs[group] || !i_rq_hit[e];
         group_runs[group] = 1'b1;
       end
     end
