@@ -27,21 +27,28 @@ No. Test or proof                 Reason and state
                                   fill every line once, and fv_rob-reuse_bmc, no failure in 22
                                   steps in a steady stream that reaches the second use of every
                                   line. The properties run as concurrent assertions in every test.
-2   fv_sched-prove_read,          The scheduler's age-cap bound at two banks and four-entry queues is
-    fv_sched-prove_write,         proved in pieces, not as a whole. Each piece is proved by k-induction
-    fv_sched-prove_hold,          on the module that owns it: the pick stage's offers, the queues'
-    fv_sched-prove_offer,         entries, order and candidates, the age order, the bank state, the
-    fv_sched-prove_grants         drain, drain hold and bank holds, the command timers and the refresh
-                                  holds (make formal, fv_sched_*). They compose into N = 562 cycles past
-                                  the cap without refresh, but three links have no proof: the number of
-                                  other requests' commands that delay the oldest request's ready bit in
-                                  one phase, the arbiter's row grant by the next cycle, and that a piece
-                                  in progress keeps its bank open. No bounded run of the whole
-                                  scheduler reaches N. The deepest, on the whole-scheduler harness,
-                                  passed 10 steps in 131 s.
-                                  The five whole-scheduler runs listed here fail as before: their base
-                                  cases pass, and their induction steps fail or are undecided from
-                                  states not traced back to reset. Every piece runs as a concurrent
+2   fv_sched-prove_read,          The scheduler's age-cap bound at two banks and four-entry queues
+    fv_sched-prove_write,         is proved in pieces, not as a whole. Each piece is proved by
+    fv_sched-prove_hold,          k-induction on the module that owns it: the pick stage's offers,
+    fv_sched-prove_offer,         the queues' entries, order and candidates, the age order, the
+    fv_sched-prove_grants,        bank state, the drain, drain hold and bank holds, the command
+    fv_sched_cause-prove          timers, the refresh holds, the arbiter's grants (a column offer
+                                  at once, a row offer by the next cycle, at one bank group) and,
+                                  on the whole scheduler, that a piece in progress keeps its bank
+                                  open and that the bank heads name the older first entry (make
+                                  formal, fv_sched_* and fv_cmdarb). They compose into N = 714
+                                  cycles past the cap without refresh, but one link has no proof.
+                                  The bound of 3 commands of other requests that delay the oldest
+                                  request in one phase is checked from reset for 11 steps only
+                                  (fv_sched_cause-bmc), and its 8-step induction
+                                  (fv_sched_cause-prove) fails from candidate registers that no
+                                  earlier step constrains, after eleven attempts with invariants
+                                  added from each counterexample. An induction trace shows 3 such
+                                  commands, so the earlier 2 and N = 562 are withdrawn. No bounded
+                                  run of the whole scheduler reaches N, and the deepest passed 12
+                                  steps in 5 minutes. The five fv_sched runs fail as before: base
+                                  cases pass, and induction steps fail or are undecided from states
+                                  not traced back to reset. Every piece runs as a concurrent
                                   assertion in make test.
 3   review_t5_rr_behind           Design review case T5 with the order at the next bank to accrue.
                                   Round-robin mode, postpone 3, pull-in 0, power-down entered after
@@ -69,63 +76,57 @@ The items below are missed targets and steps that do not pass.
 No. Item                          Reason and state
 === ============================= =================================================================
 4   400 MHz not met before        ``make synth`` builds against a clock 300 ps shorter than the
-    layout                        specification's and reports against the 2,500 ps clock of the
-                                  SDC. The one-channel build misses by 38.4 ps over 9 endpoints,
-                                  all in the channel. The worst runs from the refresh manager's
-                                  command kind register through a 92-load net into the refresh
-                                  ledger's owed counts (-38.4 ps). The others run from a read
-                                  queue's bank register, whose 38 loads take about 250 ps, into
-                                  the arbiter's all-bank and self-refresh legality (-35.1 ps). No
-                                  endpoint of the host, address map, reorder buffer, pooling or
-                                  latency units fails, and the nearest is in the fetcher
-                                  (+240.1 ps). The shipped build was last run before the refresh
-                                  target copies, the scheduler changes and the latency change, and
-                                  missed by 203.7 ps over 278 endpoints that all started at
-                                  channel 0's refresh target register. It has not been run on
-                                  the current RTL. The read capture path that failed the
-                                  one-channel build by 170.4 ps (tag register, then the latency
-                                  unit's line-index decode) is closed. The latency unit keeps each
-                                  line index as two registered one-hot halves and clears a
-                                  returned line's flag without reading it first. The channel
-                                  events are registered ahead of the event counters, which took
-                                  the counters off the command grant path.
-5   Engine area                   The shipped build synthesizes to about 1.9 million cells and the
-                                  one-channel build to about 1.12 million. The pooling
-                                  accumulators and their drain buffer hold about 112,000 bits in
-                                  flops, and each channel's scheduler takes about 220,000 cells.
-6   Layout not on the shipped     ``make pnr`` lays out the one-channel build in 18 blocks. On the
-    RTL, pooling unit not run     current RTL five blocks pass (pool_prep, pool_out, pool_in, sched
-                                  and cmdarb: every net routed, no DRC fault, setup and hold met at
-                                  WC and BC, routed netlist proved equal to the RTL). The refresh
-                                  block passed on the RTL before the last refresh manager change
-                                  (power requests held off in the init waits) and was not rerun. The accumulator stage (pool_acc, 316,645 cells after
-                                  synthesis) placed and passed clock tree synthesis and global
-                                  routing, and was stopped in detailed routing with 13,530 router
-                                  violations after the second of up to 30 iterations, falling from
-                                  83,013. Its layout resumes at that stage. The pooling unit
-                                  (pool) is now laid out around its four stages as hard blocks,
-                                  because laid out flat (about 470,000 cells) it ran out of memory
-                                  in global placement. It needs the accumulator's abstract views
-                                  and has not run. The stages route signals up to M7, which their
-                                  LEF views block over each stage, so whether the parent's M6
-                                  power straps reach the stages' M5 power pins is not yet known.
-                                  The other blocks were laid out in earlier runs, of which 13
-                                  passed, before the scheduler's write-drain changes and the
-                                  refresh manager's last self-refresh entry change. The channel
-                                  block, which holds the scheduler, refresh manager and arbiter,
-                                  has not been laid out on the RTL that ships. The top level has
-                                  no logic of its own at one channel (one AND gate of the init
-                                  flags), so it has no block.
-7   Coverage not in CI            ``make coverage`` is kept out of CI because the whole coverage list
-                                  has never run through it. The top-level builds now take each test
-                                  in a process of its own and short loop unrolling
-                                  (``dv/coverage/README.rst``). Under Verilator top_race_old_4ch,
-                                  top_reset, top_reset_4ch, top_reset_all_4ch_b8 and
-                                  top_sr_idle_owed_4ch pass and hit the reset, self-refresh and
-                                  racing-update cover points. Over those five tests 96.0% of lines
-                                  and 90.9% of branches were hit, which are not suite figures. The
-                                  last figures over a larger part of the list are from 37 tests at
-                                  older settings (97.0% of lines, 91.8% of branches).
+    layout, shipped build         specification's and reports against the 2,500 ps clock of the
+                                  SDC. The one-channel build meets it with 69.0 ps to spare, and
+                                  its worst path runs in the reorder buffer, from the window's head
+                                  register into the lane memory. The shipped build misses by 12.7
+                                  ps over 65 endpoints. 64 of them run from the reset input, which
+                                  the SDC budgets at 875 ps, through nets of up to 66 loads that
+                                  synthesis leaves unbuffered, into the read dependency flags of
+                                  one write queue entry of channel 2. The other runs from a write
+                                  queue's row offer age into the arbiter's self-refresh legality
+                                  (-10.6 ps). Neither path has had a fix attempt. The refresh
+                                  manager sends its command, kind, forced flag and paid banks from
+                                  registers formed a cycle ahead, and each queue entry keeps a
+                                  one-hot copy of its bank for the per-bank summaries, which closed
+                                  the one-channel paths into the ledger's owed counts (-38.4 ps
+                                  before) and the arbiter's all-bank and self-refresh legality
+                                  (-35.1 ps before).
+5   Engine area                   The shipped build synthesizes to about 2.0 million cells and the
+                                  one-channel build to about 1.14 million. The pooling accumulators
+                                  and their drain buffer hold about 112,000 bits in flops, and each
+                                  channel's scheduler takes about 220,000 cells.
+6   Layout of three blocks        ``make pnr`` lays out the one-channel build in 18 blocks. Fifteen
+    not on the RTL that ships     pass on the RTL that ships: every net routed, no DRC fault, setup
+                                  and hold met at WC and BC, and the routed netlist proved equal to
+                                  the RTL. The accumulator stage (pool_acc, 479,336 cells) passes
+                                  with 30 ps of setup margin in its timing repair, after its first
+                                  layout missed WC setup by 1.5 ps. The pooling unit around its
+                                  stages (pool, 3,872 cells of its own logic) stops in the
+                                  power-grid step of its floorplan, because the stages route up to
+                                  M7 and their abstract views block M6 over each stage, so the
+                                  parent's straps cannot reach the stages' M5 power pins. The
+                                  stages must be laid out again with their routing capped at M5,
+                                  and the accumulator probably at a lower utilization. Before
+                                  layout, the parent's synthesis also misses by up to 142.9 ps on
+                                  16 wire-only paths from its release inputs into the input stage,
+                                  with ideal clocks. The channel block synthesized to 59,052 cells
+                                  with a worst slack of -47.6 ps before layout (a write queue's
+                                  column age into the refresh ledger's owed counts), and its layout
+                                  was stopped unfinished. The host block was not laid out in this
+                                  run. The top level has no logic of its own at one channel (one
+                                  AND gate of the init flags), so it has no block.
+7   Coverage not in CI            ``make coverage`` is kept out of CI because the whole coverage
+                                  list has not finished through it. In the last run, on a machine
+                                  loaded to 35 to 48 on eight cores, 24 of 91 tests passed and the
+                                  others were stopped or not run. Over those 24 tests 93.5% of
+                                  lines and 86.2% of branches were hit, and 13 of 28 cover points,
+                                  which are not suite figures (``dv/coverage/README.rst``). The
+                                  coverage builds now compile at -O1. top_sr_idle_owed_4ch had not
+                                  ended after 23 minutes of CPU under Verilator, where it once
+                                  passed in 399 s, and needs a run of its own. One scheduler
+                                  testbench fault that only Verilator showed (bit writes to a bank
+                                  mask) is fixed.
 8   CI time                       The last complete clean-clone run took 4,083 s, bounded by the
                                   four-channel performance runs in the simulator of ``make test``.
                                   A later clean-clone run took 106 s for lint, 8 s for elab and
@@ -193,11 +194,15 @@ No. Item                          Reason and state
                                   counts are covered by simulation only, and the device's own
                                   refresh-debt check is not modelled in the proofs. The force and
                                   fallback times in every mode (fv_sched_refresh-fair) assume that
-                                  every refresh offer is granted by its second offered cycle, which
-                                  the arbiter does only while the scheduler leaves it a slot. That
-                                  is not proved. The proofs start refresh and end the init
-                                  sequence together, so refresh in the init waits is checked by
-                                  top_init_wait_4ch alone.
+                                  every refresh offer is granted by its second offered cycle. The
+                                  arbiter grants a legal forced refresh offer at once and any other
+                                  legal offer in a cycle without a column or row grant
+                                  (fv_cmdarb-prove). Two parts are not proved: that a PRE, PREAB or
+                                  power command is legal by its second offered cycle (a forced
+                                  PREAB waited 11 offered cycles at the reset timing table in
+                                  top_refresh_tight), and that the scheduler leaves such a cycle.
+                                  The proofs start refresh and end the init sequence together, so
+                                  refresh in the init waits is checked by top_init_wait_4ch alone.
 18  Progress bound limits         The wait bound of section 7.2 counts the fallback REFABs of
                                   per-bank mode apart, by an argument that holds while a bank
                                   accrues fewer than P + Q times within the bound. The reset
