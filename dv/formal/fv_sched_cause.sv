@@ -486,146 +486,41 @@ module fv_sched_cause
   // ==========================================================================
   // Ready bits
   // ==========================================================================
-  // Ready bits follow the command-timer proof. While the bank state allows
-  // a command, its ready bit is set once ACT_WAIT, PRE_WAIT or COL_WAIT
-  // cycles have passed since the last command that the timing table links
-  // to it, and it falls only in the cycle after such a command: an ACT to
-  // any bank, or a PRE or auto-precharge to the bank, for ACT; an ACT, RD or
-  // WR to the bank for PRE; an ACT to the bank or any RD or WR for RD and WR.
-  // Banks without traffic stay ready.
-  localparam int SINCE_W = 3;
+  logic [TRAFFIC-1:0] open_prev;
 
-  logic [TRAFFIC-1:0]              act_r;
-  logic [TRAFFIC-1:0]              pre_r;
-  logic [TRAFFIC-1:0]              rd_r;
-  logic [TRAFFIC-1:0]              wr_r;
-  logic [TRAFFIC-1:0]              act_cause;
-  logic [TRAFFIC-1:0]              pre_cause;
-  logic [TRAFFIC-1:0]              col_cause;
-  logic [TRAFFIC-1:0]              act_cause_r;
-  logic [TRAFFIC-1:0]              pre_cause_r;
-  logic [TRAFFIC-1:0]              col_cause_r;
-  logic [TRAFFIC-1:0][SINCE_W-1:0] act_since_r;
-  logic [TRAFFIC-1:0][SINCE_W-1:0] pre_since_r;
-  logic [TRAFFIC-1:0][SINCE_W-1:0] col_since_r;
-  logic [TRAFFIC-1:0]              open_r;
-  logic [TRAFFIC-1:0]              open_prev_r;
-
-  always_comb begin
-    rdy_act = '1;
-    rdy_pre = '1;
-    rdy_rd = '1;
-    rdy_wr = '1;
-    rdy_act[TRAFFIC-1:0] = i_rdy_act[TRAFFIC-1:0];
-    rdy_pre[TRAFFIC-1:0] = i_rdy_pre[TRAFFIC-1:0];
-    rdy_rd[TRAFFIC-1:0] = i_rdy_rd[TRAFFIC-1:0];
-    rdy_wr[TRAFFIC-1:0] = i_rdy_wr[TRAFFIC-1:0];
-  end
-
-  always_comb begin
-    act_cause = '0;
-    pre_cause = '0;
-    col_cause = '0;
-    for (int s = 0; s < 2; s++) begin
-      if (issue_valid[s]) begin
-        for (int b = 0; b < TRAFFIC; b++) begin
-          logic same;
-          same = (issue[s].bg == '0) && (32'(issue[s].ba) == b);
-          unique case (issue[s].cmd)
-            CMD_ACT: begin
-              act_cause[b] = 1'b1;
-              if (same) begin
-                pre_cause[b] = 1'b1;
-                col_cause[b] = 1'b1;
-              end
-            end
-            CMD_PRE: begin
-              if (same) begin
-                act_cause[b] = 1'b1;
-              end
-            end
-            CMD_RD, CMD_WR: begin
-              col_cause[b] = 1'b1;
-              if (same) begin
-                pre_cause[b] = 1'b1;
-                if (issue[s].ap) begin
-                  act_cause[b] = 1'b1;
-                end
-              end
-            end
-            default: begin
-            end
-          endcase
-        end
-      end
-    end
-  end
+  fv_sched_ready #(
+      .NUM_BANKS(NUM_BANKS),
+      .TRAFFIC  (TRAFFIC),
+      .ACT_WAIT (ACT_WAIT),
+      .PRE_WAIT (PRE_WAIT),
+      .COL_WAIT (COL_WAIT)
+  ) u_ready (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_started    (started_r),
+      .i_issue_valid(issue_valid),
+      .i_issue      (issue),
+      .i_rdy_act    (i_rdy_act),
+      .i_rdy_pre    (i_rdy_pre),
+      .i_rdy_rd     (i_rdy_rd),
+      .i_rdy_wr     (i_rdy_wr),
+      .o_rdy_act    (rdy_act),
+      .o_rdy_pre    (rdy_pre),
+      .o_rdy_rd     (rdy_rd),
+      .o_rdy_wr     (rdy_wr),
+      .o_open_prev  (open_prev)
+  );
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      act_r       <= '0;
-      pre_r       <= '0;
-      rd_r        <= '0;
-      wr_r        <= '0;
-      act_cause_r <= '0;
-      pre_cause_r <= '0;
-      col_cause_r <= '0;
-      act_since_r <= '0;
-      pre_since_r <= '0;
-      col_since_r <= '0;
-      open_r      <= '0;
-      open_prev_r <= '0;
-      deny_r      <= 1'b0;
+      deny_r <= 1'b0;
     end else begin
-      act_r       <= rdy_act[TRAFFIC-1:0];
-      pre_r       <= rdy_pre[TRAFFIC-1:0];
-      rd_r        <= rdy_rd[TRAFFIC-1:0];
-      wr_r        <= rdy_wr[TRAFFIC-1:0];
-      act_cause_r <= act_cause;
-      pre_cause_r <= pre_cause;
-      col_cause_r <= col_cause;
-      deny_r      <= row_valid && !row_grant;
-      open_prev_r <= open_r;
-      for (int b = 0; b < TRAFFIC; b++) begin
-        act_since_r[b] <= act_cause[b] ? '0 : act_since_r[b] + SINCE_W'(act_since_r[b] != '1);
-        pre_since_r[b] <= pre_cause[b] ? '0 : pre_since_r[b] + SINCE_W'(pre_since_r[b] != '1);
-        col_since_r[b] <= col_cause[b] ? '0 : col_since_r[b] + SINCE_W'(col_since_r[b] != '1);
-      end
-      for (int s = 0; s < 2; s++) begin
-        if (issue_valid[s] && issue[s].bg == '0 && 32'(issue[s].ba) < TRAFFIC) begin
-          if (issue[s].cmd == CMD_ACT) begin
-            open_r[issue[s].ba[0]] <= 1'b1;
-          end
-          if (issue[s].cmd == CMD_PRE || (issue[s].cmd inside {CMD_RD, CMD_WR} && issue[s].ap)) begin
-            open_r[issue[s].ba[0]] <= 1'b0;
-          end
-        end
-      end
-    end
-  end
-
-  always_comb begin
-    for (int b = 0; b < TRAFFIC; b++) begin
-      if (!open_r[b]) begin
-        assume (rdy_act[b] || 32'(act_since_r[b]) < ACT_WAIT);
-        if (started_r) begin
-          assume (rdy_act[b] || !act_r[b] || act_cause_r[b]);
-        end
-      end else begin
-        assume (rdy_pre[b] || 32'(pre_since_r[b]) < PRE_WAIT);
-        assume (rdy_rd[b] || 32'(col_since_r[b]) < COL_WAIT);
-        assume (rdy_wr[b] || 32'(col_since_r[b]) < COL_WAIT);
-        if (started_r) begin
-          assume (rdy_pre[b] || !pre_r[b] || pre_cause_r[b]);
-          assume (rdy_rd[b] || !rd_r[b] || col_cause_r[b]);
-          assume (rdy_wr[b] || !wr_r[b] || col_cause_r[b]);
-        end
-      end
+      deny_r <= row_valid && !row_grant;
     end
   end
 
   // The timers see a command's bank state a cycle before the scheduler does
   ap_open_model :
-  assert property (@(posedge i_clk) !i_rst_n || open_prev_r == u_sched.open[TRAFFIC-1:0]);
+  assert property (@(posedge i_clk) !i_rst_n || open_prev == u_sched.open[TRAFFIC-1:0]);
 
 endmodule
