@@ -49,14 +49,15 @@ cov_defines     = $(if $(filter tb_top,$($(2)_TOP)),+define+TB_SOME_TESTS $(sort
                     $(filter $(1),$(call cov_key,$(test))),$(call cov_test_define,$(test))))))
 
 # The list of defines is rewritten only when it changes, so that a build
-# is made again when a test joins it.
-$(BUILD)/%.defines: FORCE
-	@mkdir -p $(@D)
-	@[ "$$(cat $@ 2>/dev/null)" = "$(DEFINES)" ] || echo "$(DEFINES)" > $@
+# is made again when a test joins it. It is written while the makefiles are
+# read, because as a forced rule it was a job of its own, and a parallel make
+# started the later tests ahead of every test that waited for it.
+cov_write_defines = $(shell mkdir -p $(dir $(1)) && { [ -f $(1) ] && [ "$$(cat $(1))" = "$(2)" ] \
+                      || echo "$(2)" > $(1); })
 
 # $(call cov_build_rule,KEY,TEST,FOLDER,KIND,TESTS,OPTIMIZATION)
 define cov_build_rule
-$(3)/$(1).defines: DEFINES = $(call cov_defines,$(1),$(2),$(5))
+$(call cov_write_defines,$(3)/$(1).defines,$(call cov_defines,$(1),$(2),$(5)))
 $(3)/$(1)/sim: dv/coverage/coverage.vlt dv/coverage/build.sh $(3)/$(1).defines
 	@rm -rf $(3)/$(1)
 	@echo "$(4) build $(1)"
