@@ -140,23 +140,26 @@ No. Item                          Reason and state
                                   passed in 399 s, and needs a run of its own. One scheduler
                                   testbench fault that only Verilator showed (bit writes to a bank
                                   mask) is fixed.
-9   CI time                       The last complete clean-clone run took 4,083 s, bounded by the
-                                  four-channel performance runs in the simulator of ``make test``.
-                                  A later clean-clone run took 106 s for lint, 8 s for elab and
-                                  1,153 s for mutants, where two rows (m01, m06) reached the
-                                  600 s limit of a row before their tests ended, although both
-                                  tests had already reported errors. The proofs passed beside the
-                                  tests. Its performance runs reached 3 to 4 GB each, and one was
-                                  killed for lack of memory while further simulations ran on the
-                                  machine, so that run did not finish. Mutant runs now end at
-                                  their first error with 900 s for a row, and CI runs at most six
-                                  tests at once. The run with these settings has not been timed.
-                                  The performance runs can move to Verilator
-                                  (``PERF_VERILATOR=1``), but perf_reads_per_bank had not finished
-                                  there after 18 minutes of CPU with its C++ at -O0, so they stay
-                                  in the simulator. The 45-minute figure with coverage included
-                                  is not met, and the run is past the half hour that the
-                                  requirements aim at.
+9   CI time                       The last complete clean-clone run of the earlier settings passed
+                                  in 7,130 s, just inside the 7,200 s limit, bounded by the
+                                  four-channel performance runs in the simulator of ``make test``
+                                  (about 2,480 s each). The performance runs now run in one
+                                  Verilator build at -O1, made before the tests beside lint (142 s
+                                  in a clean-clone run), at 117 cycles per CPU second against 31 in
+                                  the simulator with its two-state random start, and in 0.9 GB
+                                  against 4 GB (perf_reads_per_bank, 1,884 s of CPU). The all-bank
+                                  and round-robin runs, which feed only information figures,
+                                  measure 40,000 cycles. Mutant rows are jobs of ``make test`` and
+                                  reuse its runs on the unchanged RTL. A forced rule for each
+                                  build's defines had kept a parallel make from starting the
+                                  performance runs until most other tests had started, and the
+                                  defines are now written while the makefiles are read. The whole
+                                  run with these settings is estimated at 70 to 80 minutes on eight
+                                  idle cores with coverage and has not been timed to its end, so
+                                  the 45-minute aim with coverage included and the half hour of the
+                                  requirements are not met. The performance runs are started first,
+                                  so the other tests of the simulator share only the remaining job
+                                  slots while they run.
 === ============================= =================================================================
 
 1.3 Limits and weaknesses

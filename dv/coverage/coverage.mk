@@ -122,9 +122,7 @@ $(foreach test,$(FAST_TESTS),$(eval $(BUILD)/test/$(test).status: $(call fast_si
 # ============================================================================
 .PHONY: coverage coverage-builds coverage-runs coverage-report perf-build
 
-# The performance runs' build alone. Named among other goals of a parallel
-# make, it was seen not to start while the tests ahead of it held every job
-# slot, so CI makes it before the tests.
+# The performance runs' build alone, which CI makes beside lint
 perf-build: $(foreach test,$(FAST_TESTS),$(call fast_sim,$(test)))
 
 coverage-builds: $(addprefix $(COV_DIR)/build/,$(addsuffix /sim,$(COV_KEYS)))
