@@ -178,8 +178,9 @@ No. Item                          Reason and state
 11  Utilization with row updates  With 30% row-update writes and per-bank refresh the four channels
                                   reach 70.9% to 72.0% of peak, with 1.4 to 1.7 read-write
                                   turnarounds per watermark drain (``make test``,
-                                  perf_ratio_updates). All-bank and round-robin refresh reach 64.8%
-                                  to 65.6% and 68.6% to 69.7%. No target covers this traffic.
+                                  perf_ratio_updates). All-bank and round-robin refresh reach 62.3%
+                                  to 66.8% and 64.8% to 69.0% over 40,000 cycles (perf_updates_*).
+                                  No target covers this traffic.
 12  Pooling capacity not          Two rows per cycle at D up to 128 and 0.5 at D = 512 are the
     observable at the port        pool's capacity. Four release lanes carry only 1.33 and 0.44
                                   rows per cycle of such rows, so pool_rate checks the port limit
