@@ -42,9 +42,18 @@ TEST_FIRST := perf_reads_per_bank perf_reads_no_refresh perf_updates_per_bank \
               top_random_4ch_a top_random_4ch_b top_random_4ch_q32 top_random_4ch_b8
 TEST_ORDER := $(filter $(TESTS),$(TEST_FIRST)) $(filter-out $(TEST_FIRST),$(TESTS))
 
+# A run starts only when TEST_MEMORY_GB of memory is free, or after ten
+# minutes of waiting, because a four-channel run in the simulator grows to 3
+# GB and a parallel make with proofs beside it can otherwise run out.
+TEST_MEMORY_GB ?= 4
+wait_memory = waited=0; \
+  while [ $$(awk '/^MemAvailable/ { print int($$2 / 1048576) }' /proc/meminfo) -lt $(TEST_MEMORY_GB) ] \
+        && [ $$waited -lt 600 ]; do sleep 5; waited=$$((waited + 5)); done
+
 $(BUILD)/test/%.status: FORCE
 	@mkdir -p $(@D)
-	@start=$$(date +%s); \
+	@$(wait_memory); \
+	start=$$(date +%s); \
 	if ( $(if $($*_CMD),$($*_CMD),$(call sim_cmd,$($*_FILES),$($*_C),$($*_TOP),$($*_SEED),$($*_ARGS),$($*_RANDSTATE))) ) \
 	      > $(BUILD)/test/$*.log 2>&1 && grep -q '^TEST PASSED' $(BUILD)/test/$*.log; then \
 	    result=pass; \

@@ -10,10 +10,10 @@ cd "$(dirname "$0")/../.."
 
 id=$1
 # Wall-clock limit of one row. It only ends a hung run, and a row that
-# reaches it is not killed. The rows run beside the tests of make test, so
-# the limit is about four times the longest four-channel base run seen
-# (455 s).
-limit=${MUTANT_TIMEOUT:-1800}
+# reaches it is not killed. The rows run beside the tests and the
+# performance runs of make test, where a four-channel base run took up to
+# 1,200 s on a loaded machine, so the limit is an hour.
+limit=${MUTANT_TIMEOUT:-3600}
 copy=${MUTANT_DIR:-build/mutants}/$id
 
 IFS=$'\t' read -r _ unit file line _ old new test \
