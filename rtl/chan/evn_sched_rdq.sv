@@ -184,36 +184,18 @@ module evn_sched_rdq
     end
   end
 
+  // Entry flags
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      valid_r    <= '0;
-      bank_r     <= '0;
-      bank_hot_r <= '0;
-      row_r      <= '0;
-      col_r      <= '0;
-      tag_r      <= '0;
-      left_r     <= '0;
-      started_r  <= '0;
-      age_r      <= '0;
-      over_r     <= '0;
-      mark_r     <= '0;
-      hit_r      <= '0;
-      dep_r      <= '0;
+      valid_r   <= '0;
+      started_r <= '0;
+      over_r    <= '0;
+      mark_r    <= '0;
+      hit_r     <= '0;
     end else begin
       for (int e = 0; e < DEPTH; e++) begin
-        // Age and age cap
-        if (valid_r[e] && (age_r[e] != '1)) begin
-          age_r[e] <= age_r[e] + 1'b1;
-        end
         over_r[e] <= valid_r[e] && (age_r[e] >= i_age_cap);
         hit_r[e]  <= hit_nxt[e];
-
-        // Write issued
-        for (int w = 0; w < WQ_DEPTH; w++) begin
-          if (i_wq_issue && (i_wq_issue_idx == WQ_IDX_W'(w))) begin
-            dep_r[e][w] <= 1'b0;
-          end
-        end
 
         // Drain hold expiry
         if (i_mark) begin
@@ -226,27 +208,55 @@ module evn_sched_rdq
             valid_r[e] <= 1'b0;
             mark_r[e]  <= 1'b0;
           end
-          col_r[e]     <= i_issue_col;
-          tag_r[e]     <= i_issue_tag;
-          left_r[e]    <= i_issue_left;
           started_r[e] <= 1'b1;
         end
 
         // Push
         if (i_push && (alloc_idx == IDX_W'(e))) begin
-          valid_r[e]    <= 1'b1;
-          bank_r[e]     <= push_bank;
-          bank_hot_r[e] <= NUM_BANKS'(1) << push_bank;
-          row_r[e]      <= i_piece.row;
-          col_r[e]      <= i_piece.col;
-          tag_r[e]      <= i_piece.tag;
-          left_r[e]     <= i_piece.count;
-          started_r[e]  <= 1'b0;
-          age_r[e]      <= '0;
-          over_r[e]     <= (i_age_cap == '0);
-          hit_r[e]      <= push_hit;
-          dep_r[e]      <= push_dep;
+          valid_r[e]   <= 1'b1;
+          started_r[e] <= 1'b0;
+          over_r[e]    <= (i_age_cap == '0);
+          hit_r[e]     <= push_hit;
         end
+      end
+    end
+  end
+
+  // Entry fields
+  // Every reader of these fields is gated by the valid bit, so they take no
+  // reset. Their reset loaded the reset input with thousands of flops per
+  // queue and missed the clock in the shipped build.
+  always_ff @(posedge i_clk) begin
+    for (int e = 0; e < DEPTH; e++) begin
+      // Age
+      if (valid_r[e] && (age_r[e] != '1)) begin
+        age_r[e] <= age_r[e] + 1'b1;
+      end
+
+      // Write issued
+      for (int w = 0; w < WQ_DEPTH; w++) begin
+        if (i_wq_issue && (i_wq_issue_idx == WQ_IDX_W'(w))) begin
+          dep_r[e][w] <= 1'b0;
+        end
+      end
+
+      // Burst issued
+      if (i_issue && (i_issue_idx == IDX_W'(e))) begin
+        col_r[e]  <= i_issue_col;
+        tag_r[e]  <= i_issue_tag;
+        left_r[e] <= i_issue_left;
+      end
+
+      // Push
+      if (i_push && (alloc_idx == IDX_W'(e))) begin
+        bank_r[e]     <= push_bank;
+        bank_hot_r[e] <= NUM_BANKS'(1) << push_bank;
+        row_r[e]      <= i_piece.row;
+        col_r[e]      <= i_piece.col;
+        tag_r[e]      <= i_piece.tag;
+        left_r[e]     <= i_piece.count;
+        age_r[e]      <= '0;
+        dep_r[e]      <= push_dep;
       end
     end
   end

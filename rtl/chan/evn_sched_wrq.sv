@@ -166,32 +166,16 @@ module evn_sched_wrq
     end
   end
 
+  // Entry flags
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       valid_r <= '0;
-      bank_r <= '0;
-      bank_hot_r <= '0;
-      row_r <= '0;
-      col_r <= '0;
-      age_r <= '0;
-      over_r <= '0;
-      hit_r <= '0;
-      dep_r <= '0;
+      over_r  <= '0;
+      hit_r   <= '0;
     end else begin
       for (int e = 0; e < DEPTH; e++) begin
-        // Age and age cap
-        if (valid_r[e] && (age_r[e] != '1)) begin
-          age_r[e] <= age_r[e] + 1'b1;
-        end
         over_r[e] <= valid_r[e] && (age_r[e] >= i_age_cap);
         hit_r[e]  <= hit_nxt[e];
-
-        // Read piece finished
-        for (int r = 0; r < RQ_DEPTH; r++) begin
-          if (i_rq_finish && (i_rq_finish_idx == RQ_IDX_W'(r))) begin
-            dep_r[e][r] <= 1'b0;
-          end
-        end
 
         // Burst issued
         if (i_issue && (i_issue_idx == IDX_W'(e))) begin
@@ -201,15 +185,39 @@ module evn_sched_wrq
         // Push
         if (i_push && (alloc_idx == IDX_W'(e))) begin
           valid_r[e] <= 1'b1;
-          bank_r[e] <= push_bank;
-          bank_hot_r[e] <= NUM_BANKS'(1) << push_bank;
-          row_r[e] <= i_burst.row;
-          col_r[e] <= i_burst.col;
-          age_r[e] <= '0;
-          over_r[e] <= (i_age_cap == '0);
-          hit_r[e] <= push_hit;
-          dep_r[e] <= push_dep;
+          over_r[e]  <= (i_age_cap == '0);
+          hit_r[e]   <= push_hit;
         end
+      end
+    end
+  end
+
+  // Entry fields
+  // Every reader of these fields is gated by the valid bit, so they take no
+  // reset. In the shipped build the reset of the dependency flags alone
+  // loaded the reset input with 4,096 flops per queue and missed the clock.
+  always_ff @(posedge i_clk) begin
+    for (int e = 0; e < DEPTH; e++) begin
+      // Age
+      if (valid_r[e] && (age_r[e] != '1)) begin
+        age_r[e] <= age_r[e] + 1'b1;
+      end
+
+      // Read piece finished
+      for (int r = 0; r < RQ_DEPTH; r++) begin
+        if (i_rq_finish && (i_rq_finish_idx == RQ_IDX_W'(r))) begin
+          dep_r[e][r] <= 1'b0;
+        end
+      end
+
+      // Push
+      if (i_push && (alloc_idx == IDX_W'(e))) begin
+        bank_r[e]     <= push_bank;
+        bank_hot_r[e] <= NUM_BANKS'(1) << push_bank;
+        row_r[e]      <= i_burst.row;
+        col_r[e]      <= i_burst.col;
+        age_r[e]      <= '0;
+        dep_r[e]      <= push_dep;
       end
     end
   end
