@@ -67,22 +67,49 @@ module evn_pool
   // ==========================================================================
   // Input
   // ==========================================================================
-  logic                                    pair_valid;
-  pair_t                                   pair;
-  logic                                    pair_pop;
-  row_t  [PIPES-1:0]                       row_head;
-  logic  [PIPES-1:0]                       row_pop;
-  logic  [PIPES-1:0][1:0][ SLOT_IDX_W-1:0] slot_raddr;
-  logic  [PIPES-1:0][1:0][SLOT_DATA_W-1:0] slot_rdata;
-  logic  [PIPES-1:0][1:0]                  slot_free;
+  logic                                        pair_valid;
+  pair_t                                       pair;
+  logic                                        pair_pop;
+  row_t  [    PIPES-1:0]                       row_head;
+  logic  [    PIPES-1:0]                       row_pop;
+  logic  [    PIPES-1:0][1:0][ SLOT_IDX_W-1:0] slot_raddr;
+  logic  [    PIPES-1:0][1:0][SLOT_DATA_W-1:0] slot_rdata;
+  logic  [    PIPES-1:0][1:0]                  slot_free;
+
+  // Releases are registered before the input stage. The stage walks its
+  // lanes through about 1,500 ps of logic from these pins, which left no room
+  // for the wiring and clock-to-output budget of the reorder buffer's side.
+  logic                                        rel_any;
+  logic                                        rel_staged;
+  logic                                        rel_take;
+  logic  [ROB_PORTS-1:0]                       rel_valid_staged;
+  rel_t  [ROB_PORTS-1:0]                       rel_staged_data;
+  logic  [ROB_PORTS-1:0]                       rel_valid_in;
+
+  assign rel_any = |i_rel_valid;
+
+  evn_skid #(
+      .WIDTH(ROB_PORTS + ROB_PORTS * $bits(rel_t))
+  ) u_rel_skid (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(rel_any),
+      .o_ready(o_rel_ready),
+      .i_data ({i_rel_valid, i_rel}),
+      .o_valid(rel_staged),
+      .i_ready(rel_take),
+      .o_data ({rel_valid_staged, rel_staged_data})
+  );
+
+  assign rel_valid_in = rel_staged ? rel_valid_staged : '0;
 
   evn_pool_in u_in (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
       .i_geom      (geom_r),
-      .i_rel_valid (i_rel_valid),
-      .i_rel       (i_rel),
-      .o_rel_ready (o_rel_ready),
+      .i_rel_valid (rel_valid_in),
+      .i_rel       (rel_staged_data),
+      .o_rel_ready (rel_take),
       .o_pair_valid(pair_valid),
       .o_pair      (pair),
       .i_pair_pop  (pair_pop),
