@@ -290,7 +290,7 @@ module fv_sched
                    && (u_check.wq_calm_r | ~u_sched.wq_valid) == '1));
   end
 
-  // Queue entries hold only the pieces, banks and rows that are pushed
+  // Valid queue entries hold only the pieces, banks and rows that are pushed
   logic env_ok;
 
   always_comb begin
@@ -299,12 +299,12 @@ module fv_sched
       env_ok &= u_sched.u_bank.row_r[b] <= ROW_W'(1);
     end
     for (int e = 0; e < RQ_DEPTH; e++) begin
-      env_ok &= u_sched.rq_row[e] <= ROW_W'(1);
-      env_ok &= 32'(u_sched.u_rdq.left_r[e]) <= COUNT_MAX;
+      env_ok &= !u_sched.rq_valid[e] || u_sched.rq_row[e] <= ROW_W'(1);
+      env_ok &= !u_sched.rq_valid[e] || 32'(u_sched.u_rdq.left_r[e]) <= COUNT_MAX;
       env_ok &= !u_sched.rq_started[e] || 32'(u_sched.u_rdq.left_r[e]) < COUNT_MAX;
     end
     for (int e = 0; e < WQ_DEPTH; e++) begin
-      env_ok &= u_sched.wq_row[e] <= ROW_W'(1);
+      env_ok &= !u_sched.wq_valid[e] || u_sched.wq_row[e] <= ROW_W'(1);
     end
   end
 

@@ -363,13 +363,13 @@ module fv_sched_cause
       env_ok &= u_sched.u_bank.row_r[b] <= ROW_W'(1);
     end
     for (int e = 0; e < RQ_DEPTH; e++) begin
-      env_ok &= u_sched.rq_row[e] <= ROW_W'(1);
-      env_ok &= 32'(u_sched.u_rdq.left_r[e]) <= COUNT_MAX;
+      env_ok &= !u_sched.rq_valid[e] || u_sched.rq_row[e] <= ROW_W'(1);
+      env_ok &= !u_sched.rq_valid[e] || 32'(u_sched.u_rdq.left_r[e]) <= COUNT_MAX;
       env_ok &= !u_sched.rq_valid[e] || u_sched.u_rdq.left_r[e] != '0;
       env_ok &= !u_sched.rq_started[e] || 32'(u_sched.u_rdq.left_r[e]) < COUNT_MAX;
     end
     for (int e = 0; e < WQ_DEPTH; e++) begin
-      env_ok &= u_sched.wq_row[e] <= ROW_W'(1);
+      env_ok &= !u_sched.wq_valid[e] || u_sched.wq_row[e] <= ROW_W'(1);
     end
   end
 

@@ -220,14 +220,14 @@ module fv_sched_open
       env_ok &= u_sched.u_bank.row_r[b] <= ROW_W'(1);
     end
     for (int e = 0; e < RQ_DEPTH; e++) begin
-      env_ok &= u_sched.rq_row[e] <= ROW_W'(1);
-      env_ok &= 32'(u_sched.u_rdq.left_r[e]) <= COUNT_MAX;
+      env_ok &= !u_sched.rq_valid[e] || u_sched.rq_row[e] <= ROW_W'(1);
+      env_ok &= !u_sched.rq_valid[e] || 32'(u_sched.u_rdq.left_r[e]) <= COUNT_MAX;
       env_ok &= !u_sched.rq_valid[e] || u_sched.u_rdq.left_r[e] != '0;
       env_ok &= !u_sched.rq_valid[e]
                 || u_sched.u_rdq.bank_hot_r[e] == NUM_BANKS'(1) << u_sched.u_rdq.bank_r[e];
     end
     for (int e = 0; e < WQ_DEPTH; e++) begin
-      env_ok &= u_sched.wq_row[e] <= ROW_W'(1);
+      env_ok &= !u_sched.wq_valid[e] || u_sched.wq_row[e] <= ROW_W'(1);
       env_ok &= !u_sched.wq_valid[e]
                 || u_sched.u_wrq.bank_hot_r[e] == NUM_BANKS'(1) << u_sched.u_wrq.bank_r[e];
     end
