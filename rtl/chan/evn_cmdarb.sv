@@ -105,27 +105,37 @@ module evn_cmdarb
   // ==========================================================================
   // Init sequence
   // ==========================================================================
-  logic                   init_valid;
-  phy_cmd_t               init_cmd;
-  logic                   init_running;
-  logic                   init_done;
-  logic                   init_ref_open;
-  logic                   init_ref_issued;
-  logic                   ref_allowed;
+  logic     init_valid;
+  phy_cmd_t init_cmd;
+  logic     init_running;
+  logic     init_done;
+  logic     init_ref_open;
+  logic     init_ref_issued;
+  logic     ref_allowed;
 
   // Refresh in the rest of the init sequence waits out the longest timer
-  // that a refresh command starts before the next entry.
-  logic     [TIMER_W-1:0] hold_span;
-  logic     [TIMER_W-1:0] hold_r;
+  // that a refresh command starts before the next entry. The maximum is
+  // taken as a tree of pairs, since seven compares in a row missed the clock.
+  localparam timing_e HOLD_TIMERS[7] = '{T_RP, T_RPAB, T_RRD, T_FAW, T_RFCAB, T_RFCPB, T_PBR2PBR};
+
+  logic [        7:0][TIMER_W-1:0] span_leaf;
+  logic [        3:0][TIMER_W-1:0] span_pair;
+  logic [        1:0][TIMER_W-1:0] span_quad;
+  logic [TIMER_W-1:0]              hold_span;
+  logic [TIMER_W-1:0]              hold_r;
 
   always_comb begin
-    hold_span = '0;
-    for (int p = 0; p < TIMING_COUNT; p++) begin
-      if (timing_e'(p) inside {T_RP, T_RPAB, T_RRD, T_FAW, T_RFCAB, T_RFCPB, T_PBR2PBR}
-          && i_timing[p][TIMER_W-1:0] > hold_span) begin
-        hold_span = i_timing[p][TIMER_W-1:0];
-      end
+    span_leaf = '0;
+    for (int t = 0; t < 7; t++) begin
+      span_leaf[t] = i_timing[HOLD_TIMERS[t]][TIMER_W-1:0];
     end
+    for (int n = 0; n < 4; n++) begin
+      span_pair[n] = (span_leaf[2*n] > span_leaf[2*n+1]) ? span_leaf[2*n] : span_leaf[2*n+1];
+    end
+    for (int n = 0; n < 2; n++) begin
+      span_quad[n] = (span_pair[2*n] > span_pair[2*n+1]) ? span_pair[2*n] : span_pair[2*n+1];
+    end
+    hold_span = (span_quad[0] > span_quad[1]) ? span_quad[0] : span_quad[1];
   end
 
   always_ff @(posedge i_clk) begin
