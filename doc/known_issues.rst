@@ -90,45 +90,61 @@ No. Item                          Reason and state
 === ============================= =================================================================
 5   400 MHz not met before        ``make synth`` builds against a clock 300 ps shorter than the
     layout, shipped build         specification's and reports against the 2,500 ps clock of the
-                                  SDC. The one-channel build meets it with 69.0 ps to spare, and
-                                  its worst path runs in the reorder buffer, from the window's head
-                                  register into the lane memory. The shipped build misses by 12.7
-                                  ps over 65 endpoints. 64 of them run from the reset input, which
+                                  SDC. On the RTL before the changes below, the one-channel build
+                                  met it with 69.0 ps to spare and the shipped build missed by 12.7
+                                  ps over 65 endpoints. 64 of them ran from the reset input, which
                                   the SDC budgets at 875 ps, through nets of up to 66 loads that
                                   synthesis leaves unbuffered, into the read dependency flags of
-                                  one write queue entry of channel 2. The other runs from a write
-                                  queue's row offer age into the arbiter's self-refresh legality
-                                  (-10.6 ps). Neither path has had a fix attempt. The refresh
-                                  manager sends its command, kind, forced flag and paid banks from
-                                  registers formed a cycle ahead, and each queue entry keeps a
-                                  one-hot copy of its bank for the per-bank summaries, which closed
-                                  the one-channel paths into the ledger's owed counts (-38.4 ps
-                                  before) and the arbiter's all-bank and self-refresh legality
-                                  (-35.1 ps before).
+                                  one write queue entry of channel 2. The other ran from a write
+                                  queue's row age into the arbiter's self-refresh legality (-10.6
+                                  ps). The scheduler queues' entry fields (dependency flags, bank,
+                                  row, column, tag, burst count and age), which only a valid
+                                  entry's readers see, no longer take the reset, so some 16,600
+                                  flops per channel leave the reset net, and the second pick stage
+                                  registers every pairwise compare of its candidates' ages a cycle
+                                  ahead. ``make synth`` has not been run on this RTL, so neither
+                                  build has a figure for it yet.
 6   Engine area                   The shipped build synthesizes to about 2.0 million cells and the
                                   one-channel build to about 1.14 million. The pooling accumulators
                                   and their drain buffer hold about 112,000 bits in flops, and each
                                   channel's scheduler takes about 220,000 cells.
-7   Layout of three blocks        ``make pnr`` lays out the one-channel build in 18 blocks. Fifteen
-    not on the RTL that ships     pass on the RTL that ships: every net routed, no DRC fault, setup
+7   Layout of blocks not on the   ``make pnr`` lays out the one-channel build in 18 blocks. Thirteen
+    RTL that ships                pass on the RTL that ships: every net routed, no DRC fault, setup
                                   and hold met at WC and BC, and the routed netlist proved equal to
-                                  the RTL. The accumulator stage (pool_acc, 479,336 cells) passes
-                                  with 30 ps of setup margin in its timing repair, after its first
-                                  layout missed WC setup by 1.5 ps. The pooling unit around its
-                                  stages (pool, 3,872 cells of its own logic) stops in the
-                                  power-grid step of its floorplan, because the stages route up to
-                                  M7 and their abstract views block M6 over each stage, so the
-                                  parent's straps cannot reach the stages' M5 power pins. The
-                                  stages must be laid out again with their routing capped at M5,
-                                  and the accumulator probably at a lower utilization. Before
-                                  layout, the parent's synthesis also misses by up to 142.9 ps on
-                                  16 wire-only paths from its release inputs into the input stage,
-                                  with ideal clocks. The channel block synthesized to 59,052 cells
-                                  with a worst slack of -47.6 ps before layout (a write queue's
-                                  column age into the refresh ledger's owed counts), and its layout
-                                  was stopped unfinished. The host block was not laid out in this
-                                  run. The top level has no logic of its own at one channel (one
-                                  AND gate of the init flags), so it has no block.
+                                  the RTL. The scheduler (sched) and arbiter (cmdarb) blocks passed
+                                  on the RTL before the pick stage's age compares moved a cycle
+                                  ahead and the arbiter's init refresh hold became a tree of
+                                  maxima, and must be laid out again. The accumulator stage
+                                  (pool_acc, 479,336 cells) passes with 30 ps of setup margin in
+                                  its timing repair, after its first layout missed WC setup by 1.5
+                                  ps. The pooling unit around its stages (pool, 3,872 cells of its
+                                  own logic) stops in the power-grid step of its floorplan, because
+                                  the stages route up to M7 and their abstract views block M6 over
+                                  each stage, so the parent's straps cannot reach the stages' M5
+                                  power pins. The stages must be laid out again with their routing
+                                  capped at M5, and the accumulator probably at a lower
+                                  utilization. The parent's synthesis had missed by up to 142.9 ps
+                                  on 16 paths from its release inputs into the input stage that
+                                  hold no logic of the parent. The 875 ps input budget of the port
+                                  and the input stage's own path from those pins to its registers
+                                  (about 1,500 ps in the stage's timing model) exceeded the clock.
+                                  The releases are now registered in a skid buffer ahead of the
+                                  input stage, and the parent meets the clock with 444.7 ps to spare
+                                  before layout (synthesis step of ``make pnr PNR_BLOCKS=pool``,
+                                  against the stages' abstract views of their earlier layouts). The
+                                  channel block synthesized to 59,052 cells with a worst slack of
+                                  -47.6 ps before layout, from a write queue's column age into the
+                                  refresh ledger's owed counts. With the age compares moved ahead
+                                  that path is gone, but the block now synthesizes to 59,963 cells
+                                  with -92.2 ps over 39 endpoints (synthesis step of ``make pnr
+                                  PNR_BLOCKS=channel``), from the refresh manager's offer kind
+                                  register through the arbiter's refresh grant into the ledger's
+                                  owed counts and lag flag. Two nets of that path, with 29 and 40
+                                  loads, are unbuffered in the block's timing before layout and
+                                  take about 350 ps of it. The channel has not been laid out on
+                                  this RTL. The host block was not laid out in this run. The top
+                                  level has no logic of its own at one channel (one AND gate of the
+                                  init flags), so it has no block.
 8   Coverage not in CI            ``make coverage`` is kept out of CI because the whole coverage
                                   list has not finished through it. In the last run, on a machine
                                   loaded to 35 to 48 on eight cores, 24 of 91 tests passed and the
