@@ -384,6 +384,12 @@ not a drain is on. A read piece is issued with auto-precharge on its last
 burst unless another queued read or write hits the same row. A piece in
 progress is never held by a drain.
 
+A bank group carries one read piece in progress at a time. When the oldest
+request of the channel is a read past the age cap, the remaining bursts of
+the piece in progress in its bank group are also offered ahead of every other
+column command. The read then waits for the bursts of that piece, not for
+the commands of younger requests in other bank groups.
+
 With no power state acting on the channel, a read or write is issued (the
 last burst of a read piece) within B engine cycles of its acceptance. Timing
 values are in tCK, two to an engine cycle, and divisions round up unless

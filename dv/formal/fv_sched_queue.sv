@@ -49,6 +49,7 @@ module fv_sched_queue
 
     // Bank controls
     input logic [NUM_BANKS-1:0] i_withhold,
+    input logic [NUM_BANKS-1:0] i_boost,
     input logic [NUM_BANKS-1:0] i_rowable,
     input logic [NUM_BANKS-1:0] i_hold,
     input logic [NUM_BANKS-1:0] i_head_ok,
@@ -331,6 +332,7 @@ module fv_sched_queue
         .i_wq_issue_idx (i_other_pop_idx),
         .i_blocking     (i_blocking),
         .i_withhold     (i_withhold),
+        .i_boost        (i_boost),
         .i_rowable      (i_rowable),
         .i_hold         (i_hold),
         .i_head_ok      (i_head_ok),
@@ -501,6 +503,7 @@ module fv_sched_queue
       .i_other_age  (other_age_r),
       .i_blocking   (i_blocking),
       .i_withhold   (i_withhold),
+      .i_boost      (WRITE ? '0 : i_boost),
       .i_rowable    (i_rowable),
       .i_hold       (i_hold),
       .i_head_ok    (i_head_ok),

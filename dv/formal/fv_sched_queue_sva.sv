@@ -31,6 +31,7 @@ module fv_sched_queue_sva
 
     // First pick stage controls
     input logic [NUM_BANKS-1:0] i_withhold,
+    input logic [NUM_BANKS-1:0] i_boost,
     input logic [NUM_BANKS-1:0] i_rowable,
     input logic [NUM_BANKS-1:0] i_hold,
     input logic [NUM_BANKS-1:0] i_head_ok,
@@ -267,10 +268,10 @@ module fv_sched_queue_sva
         exp_col_bank[group_of(i_bank[e])] = i_bank[e];
         exp_col_left[group_of(i_bank[e])] = WRITE ? '0 : i_left[e];
         exp_col_started[group_of(i_bank[e])] = !WRITE && i_started[e];
-        exp_col_age[group_of(i_bank[e])] = (!WRITE && i_started[e] && i_withhold[i_bank[e]]) ? '1 :
+        exp_col_age[group_of(i_bank[e])] = (!WRITE && i_started[e] && i_boost[i_bank[e]]) ? '1 :
             i_age[e];
         exp_col_over[group_of(i_bank[e])] = i_over[e];
-        exp_col_lead[group_of(i_bank[e])] = (!WRITE && i_started[e] && i_withhold[i_bank[e]]) ||
+        exp_col_lead[group_of(i_bank[e])] = (!WRITE && i_started[e] && i_boost[i_bank[e]]) ||
             (queue_first[e] && i_age[e] == '1);
       end
       if (row_top[e]) begin

@@ -354,6 +354,37 @@ module evn_sched
   // the refresh manager's precharge in the same cycle.
   assign withhold = i_bank_force | conflict_r;
 
+  // Bank group of the oldest aged read. The read cannot start before the
+  // piece in progress in its group ends, so that piece is offered as the
+  // oldest. At its own age it lost its slots to older pieces of the other
+  // groups, and the read waited behind dozens of their bursts.
+  logic [          3:0] aged_group;
+  logic [NUM_BANKS-1:0] hurry_nxt;
+  logic [NUM_BANKS-1:0] hurry_r;
+  logic [NUM_BANKS-1:0] boost;
+
+  always_comb begin
+    aged_group = '0;
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      if (rd_oldest[b] && (rq_over_miss[b] || rq_over_hit[b])) begin
+        aged_group[BG_W'(b>>BA_USED_W)] = 1'b1;
+      end
+    end
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      hurry_nxt[b] = aged_group[BG_W'(b>>BA_USED_W)];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      hurry_r <= '0;
+    end else begin
+      hurry_r <= hurry_nxt;
+    end
+  end
+
+  assign boost = withhold | hurry_r;
+
   // Busy is taken a cycle late for timing. The second stage masks a precharge
   // to the bank of either of the last two column grants to cover it. A forced
   // bank is left to the refresh manager, which issues its precharge. The row
@@ -398,6 +429,7 @@ module evn_sched
       .i_wq_issue_idx (wr_read_idx),
       .i_blocking     (rq_blocking),
       .i_withhold     (withhold),
+      .i_boost        (boost),
       .i_rowable      (rowable),
       .i_hold         (hold),
       .i_head_ok      (rd_head_ok),

@@ -52,6 +52,7 @@ module evn_sched_rdq
 
     // First pick stage controls
     input logic [NUM_BANKS-1:0] i_withhold,
+    input logic [NUM_BANKS-1:0] i_boost,
     input logic [NUM_BANKS-1:0] i_rowable,
     input logic [NUM_BANKS-1:0] i_hold,
     input logic [NUM_BANKS-1:0] i_head_ok,
@@ -378,14 +379,14 @@ module evn_sched_rdq
   // ==========================================================================
   // Candidate registers
   // ==========================================================================
-  // A piece in progress on a forced or held bank is offered as the oldest, so
-  // the bank closes after its bursts at tCCD_L whatever older pieces other
-  // bank groups hold.
+  // A piece in progress on a boosted bank (forced, held, or in the bank group
+  // of the oldest aged read) is offered as the oldest, so it ends after its
+  // bursts at tCCD_L whatever older pieces other bank groups hold.
   logic [DEPTH-1:0] boost;
 
   always_comb begin
     for (int e = 0; e < DEPTH; e++) begin
-      boost[e] = started_r[e] && i_withhold[bank_r[e]];
+      boost[e] = started_r[e] && i_boost[bank_r[e]];
     end
   end
 
