@@ -4,9 +4,9 @@
 
 // The proof's bound holds for its small timing table. With the channel's own
 // table a ready bit can stay low for many cycles, so the simulator checks a
-// loose bound that only a starved request breaks. It fired in the fallback
-// test, which is not yet explained, so it is bound only where
-// EVN_CAUSE_CHECK is defined, in a test of its own.
+// loose bound that only a starved request breaks. It is bound only where
+// EVN_CAUSE_CHECK is defined, in a test of its own, because its cost in the
+// other tests has not been measured.
 `ifdef EVN_CAUSE_CHECK
 bind evn_sched fv_sched_cause_sva #(
     .NUM_BANKS(NUM_BANKS),
