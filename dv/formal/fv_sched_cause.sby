@@ -18,7 +18,7 @@ prove: vcd off
 smtbmc bitwuzla
 
 [script]
-read_slang -D SYNTHESIS -D FORMAL evn_pkg.sv evn_ram_1r1w.sv evn_sched_age.sv evn_sched_oldest.sv evn_sched_order.sv evn_sched_bank.sv evn_sched_rdq.sv evn_sched_wrq.sv evn_sched_pick.sv evn_sched.sv fv_sched_open_sva.sv fv_sched_queue_sva.sv fv_sched_cause_sva.sv fv_sched_ready.sv fv_sched_cause.sv --top fv_sched_cause
+read_slang -D SYNTHESIS -D FORMAL evn_pkg.sv evn_ram_1r1w.sv evn_sched_age.sv evn_sched_oldest.sv evn_sched_order.sv evn_sched_bank.sv evn_sched_rdq.sv evn_sched_wrq.sv evn_sched_pick.sv evn_sched.sv fv_sched_open_sva.sv fv_sched_queue_sva.sv fv_sched_cause_sva.sv fv_sched_ready.sv fv_sched_env.sv fv_sched_cause.sv --top fv_sched_cause
 prep -top fv_sched_cause
 
 [files]
@@ -36,4 +36,5 @@ fv_sched_open_sva.sv
 fv_sched_queue_sva.sv
 fv_sched_cause_sva.sv
 fv_sched_ready.sv
+fv_sched_env.sv
 fv_sched_cause.sv

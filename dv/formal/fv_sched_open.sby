@@ -14,7 +14,7 @@ depth 5
 smtbmc bitwuzla
 
 [script]
-read_slang -D SYNTHESIS -D FORMAL evn_pkg.sv evn_ram_1r1w.sv evn_sched_age.sv evn_sched_oldest.sv evn_sched_order.sv evn_sched_bank.sv evn_sched_rdq.sv evn_sched_wrq.sv evn_sched_pick.sv evn_sched.sv fv_sched_open_sva.sv fv_sched_open.sv --top fv_sched_open
+read_slang -D SYNTHESIS -D FORMAL evn_pkg.sv evn_ram_1r1w.sv evn_sched_age.sv evn_sched_oldest.sv evn_sched_order.sv evn_sched_bank.sv evn_sched_rdq.sv evn_sched_wrq.sv evn_sched_pick.sv evn_sched.sv fv_sched_open_sva.sv fv_sched_env.sv fv_sched_open.sv --top fv_sched_open
 prep -top fv_sched_open
 
 [files]
@@ -29,4 +29,5 @@ prep -top fv_sched_open
 ../../rtl/chan/evn_sched_pick.sv
 ../../rtl/chan/evn_sched.sv
 fv_sched_open_sva.sv
+fv_sched_env.sv
 fv_sched_open.sv
