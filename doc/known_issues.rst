@@ -50,7 +50,9 @@ No. Test or proof                 Reason and state
                                   cases pass, and induction steps fail or are undecided from states
                                   not traced back to reset. Every piece runs as a concurrent
                                   assertion in make test, the causes per phase only in
-                                  top_fallback_age_cause.
+                                  top_fallback_age_cause. fv_sched_cause-bmc needs about 75 s of
+                                  solver time, but at load averages of 45 to 80 it took 279 and
+                                  315 s and timed out twice at its 300 s limit.
 3   review_t5_rr_behind           Design review case T5 with the order at the next bank to accrue.
                                   Round-robin mode, postpone 3, pull-in 0, power-down entered after
                                   the REFPB of bank 11 and self-refresh requested just after bank 8
