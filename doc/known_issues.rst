@@ -51,8 +51,9 @@ No. Test or proof                 Reason and state
                                   not traced back to reset. Every piece runs as a concurrent
                                   assertion in make test, the causes per phase only in
                                   top_fallback_age_cause. fv_sched_cause-bmc needs about 75 s of
-                                  solver time, but at load averages of 45 to 80 it took 279 and
-                                  315 s and timed out twice at its 300 s limit.
+                                  solver time. It passed in 159 s at a load average of 30, but at
+                                  45 to 80 it took 279 and 315 s and timed out twice at its 300 s
+                                  limit.
 3   review_t5_rr_behind           Design review case T5 with the order at the next bank to accrue.
                                   Round-robin mode, postpone 3, pull-in 0, power-down entered after
                                   the REFPB of bank 11 and self-refresh requested just after bank 8
