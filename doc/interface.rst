@@ -522,6 +522,15 @@ Accesses" (its description of per-bank refresh). It refreshes the banks in
 bank order, each as soon as its refresh accrues, and waits only for the
 bank's piece in progress. It never postpones, pulls in or falls back.
 
+The order names one bank. At a bank that owes a refresh it issues one REFPB
+and then moves to the next bank. It waits at a bank that owes nothing only
+while that bank is the next to accrue and no bank owes a refresh. At any
+other bank that owes nothing it moves on by one bank per cycle, except in the
+cycle of an accrual and the cycle after it. A forced refresh, a refresh ahead
+of self-refresh and the exit refresh pay banks out of this order, and the
+order then runs through the banks that still owe, in bank order, until it
+stands at the next bank to accrue with no bank owing.
+
 The device checks refresh lag independently of the ledger. From the last MRW
 of the init sequence, each bank's debt rises by one at every tREFI boundary
 and falls by one for each refresh that covers it, to at least -8. The debt
@@ -568,10 +577,16 @@ that had already accrued in its interval, entered at the limit minus two and
 accrues again during tXSR) is forced, and it is paid by the exit refresh with
 no REFPB or PREAB of its own. The exit refresh counts as a forced refresh only
 when a bank is at the postpone limit as it is issued. In round-robin mode the
-bank order then moves past every bank that owes nothing, one bank per cycle,
-until it reaches a bank that owes a refresh or the next bank to accrue, so
-each bank is again refreshed as soon as its refresh accrues. A channel whose
-refresh is disabled owes no exit refresh.
+order then catches up in two rounds. In the first, it runs from the bank
+where it stands and refreshes only the banks that owed a refresh at the exit
+refresh, passing over every bank that accrues after that refresh. Once none
+of those banks owes, the rule above applies, so the banks that accrued
+meanwhile are refreshed in bank order and the order ends at the next bank to
+accrue. The catch-up takes one REFPB for each bank owing at the exit refresh
+and one for each accrual before it ends. On an idle channel the k-th REFPB of
+the catch-up is issued within tRFCab + k * tpbR2pbR + 64 tCK of the exit
+refresh, and every later accrual is met by its REFPB within 64 tCK. A channel
+whose refresh is disabled owes no exit refresh.
 
 7.5 Init sequence
 -----------------

@@ -27,5 +27,8 @@ bind evn_refresh fv_refresh_sva #(
     .i_forced     (forced_r),
     .i_self       (self_r),
     .i_ledger_run (u_ledger.run_r),
-    .i_due        (u_ledger.due_r)
+    .i_due        (u_ledger.due_r),
+    .i_round      (NUM_BANKS'(1) << round_r),
+    .i_next       (next_accrue),
+    .i_self_go    (self_go)
 );

@@ -125,7 +125,10 @@ module fv_refresh
       .i_forced     (u_refresh.forced_r),
       .i_self       (u_refresh.self_r),
       .i_ledger_run (u_refresh.u_ledger.run_r),
-      .i_due        (u_refresh.u_ledger.due_r)
+      .i_due        (u_refresh.u_ledger.due_r),
+      .i_round      (NUM_BANKS'(1) << u_refresh.round_r),
+      .i_next       (u_refresh.next_accrue),
+      .i_self_go    (u_refresh.self_go)
   );
 
   // ==========================================================================

@@ -29,7 +29,10 @@ module fv_refresh_sva
     input logic        [NUM_BANKS-1:0]             i_forced,
     input logic                                    i_self,
     input logic                                    i_ledger_run,
-    input logic signed [   REFI_W+1:0]             i_due
+    input logic signed [   REFI_W+1:0]             i_due,
+    input logic        [NUM_BANKS-1:0]             i_round,
+    input logic        [NUM_BANKS-1:0]             i_next,
+    input logic                                    i_self_go
 );
 
   localparam int LEVEL_W = OWED_W + 2;
@@ -37,6 +40,7 @@ module fv_refresh_sva
   localparam int BANK_IDX_W = $clog2(NUM_BANKS);
   localparam int DUE_W = REFI_W + 2;
 
+  localparam logic [2:0] STATE_IDLE = 3'd0;
   localparam logic [2:0] STATE_CLOSE = 3'd1;
   localparam logic [2:0] STATE_ISSUE = 3'd2;
   localparam logic [2:0] STATE_LAST = 3'd6;
@@ -217,6 +221,47 @@ module fv_refresh_sva
   end
 
   // ==========================================================================
+  // Round-robin order
+  // ==========================================================================
+  // The order (one-hot) stands still at an idle manager only at the next bank
+  // to accrue and only while no bank owes. The check leaves out the cycles in
+  // which something ranks ahead of the order or may just have changed the
+  // ledger: a forced bank in this or the last cycle, the exit refresh, a
+  // self-refresh request and an accrual in this or the last cycle.
+  logic [NUM_BANKS-1:0] round_r;
+  logic [NUM_BANKS-1:0] next_r;
+  logic [NUM_BANKS-1:0] forced_r;
+  logic                 wait_r;
+  logic                 owed_now;
+  logic                 quiet;
+  logic                 round_ok;
+
+  always_comb begin
+    owed_now = 1'b0;
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      if (level_t'(owed_t'(o_owed[b])) >= level_t'(1)) begin
+        owed_now = 1'b1;
+      end
+    end
+  end
+
+  assign quiet = steady && i_cfg.mode == REF_ROUND && i_state == STATE_IDLE && !exit_pending_r
+                 && !i_self_go && i_forced == '0 && forced_r == '0 && i_next == next_r;
+
+  always_ff @(posedge i_clk) begin
+    round_r  <= i_round;
+    next_r   <= i_next;
+    forced_r <= i_forced;
+    if (!i_rst_n) begin
+      wait_r <= 1'b0;
+    end else begin
+      wait_r <= quiet && (owed_now || (i_next & i_round) == '0);
+    end
+  end
+
+  assign round_ok = !(wait_r && i_state == STATE_IDLE && i_round == round_r && i_next == next_r);
+
+  // ==========================================================================
   // Covers
   // ==========================================================================
   logic forced_refpb;
@@ -249,6 +294,8 @@ module fv_refresh_sva
   assert property (@(posedge i_clk) !i_rst_n || run || run_r || idle_ok);
   ap_exit :
   assert property (@(posedge i_clk) !i_rst_n || !run || exit_ok);
+  ap_round :
+  assert property (@(posedge i_clk) !i_rst_n || round_ok);
 
   cp_forced_refpb :
   cover property (@(posedge i_clk) i_rst_n && forced_refpb);
@@ -285,6 +332,10 @@ module fv_refresh_sva
   // after SRX one REFAB comes first, ahead of any activate, within the bound
   a_exit :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) run |-> exit_ok);
+
+  // the round-robin order waits only at the next bank to accrue, none owing
+  a_round :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) round_ok);
 
   c_forced_refpb :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) forced_refpb);

@@ -345,7 +345,11 @@ module evn_refresh
   logic       [           1:0] settle_nxt;
   logic       [BANK_IDX_W-1:0] round_r;
   logic       [BANK_IDX_W-1:0] round_nxt;
+  logic                        round_wait;
   logic                        catch_r;
+  logic                        catch_on;
+  logic       [ NUM_BANKS-1:0] fresh_r;
+  logic       [ NUM_BANKS-1:0] round_due;
   logic                        start_forced;
   logic                        want_self;
   logic                        abort;
@@ -361,6 +365,17 @@ module evn_refresh
   assign any_open = |open_r;
   assign any_busy = |i_bank_busy;
   assign want_self = self_ok && self_go;
+
+  // The round-robin order waits only at the next bank to accrue with no bank
+  // owing. A forced refresh, a refresh ahead of self-refresh or the exit
+  // refresh pays banks out of order, and the order then runs on through the
+  // banks that still owe. It holds in an accrual and the cycle after it, so
+  // that an accruing bank at the order is not passed before it shows as due.
+  // After the exit refresh the banks that owed at that refresh go first, and
+  // a bank that accrues later (fresh) waits for the next round of the order.
+  assign catch_on = catch_r && (|(due_r & ~fresh_r));
+  assign round_due = catch_on ? (due_r & ~fresh_r) : due_r;
+  assign round_wait = accrue_r || (|accrue) || (!(|round_due) && next_accrue[round_r]);
 
   // A sequence that was not forced gives way to new work until its PRE or
   // PREAB has gone out, and also to any bank that has become forced. It gives
@@ -446,12 +461,12 @@ module evn_refresh
           state_nxt = REF_CLOSE;
           kind_nxt  = KIND_PULL;
           all_nxt   = 1'b1;
-        end else if (mode_round && due_r[round_r]) begin
+        end else if (mode_round && round_due[round_r]) begin
           state_nxt  = REF_CLOSE;
           kind_nxt   = KIND_ROUND;
           all_nxt    = 1'b0;
           target_nxt = round_r;
-        end else if (mode_round && catch_r && !accrue_r && !next_accrue[round_r]) begin
+        end else if (mode_round && !round_wait) begin
           round_nxt = round_r + BANK_IDX_W'(1);
         end else if (!mode_all && !mode_round && pick_valid_r) begin
           state_nxt  = REF_CLOSE;
@@ -541,16 +556,19 @@ module evn_refresh
     endcase
   end
 
-  // Round-robin catch-up after the exit refresh. A bank short of the next
-  // one to accrue that owes nothing was paid out of order, so the order steps
-  // past it instead of waiting a whole interval for its next accrual.
+  // Round-robin catch-up after the exit refresh
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || !run || !mode_round) begin
       catch_r <= 1'b0;
+      fresh_r <= '0;
     end else if (exit_owed_r && refab_issued) begin
       catch_r <= 1'b1;
-    end else if (state_r == REF_IDLE && (due_r[round_r] || next_accrue[round_r])) begin
+      fresh_r <= accrue;
+    end else if (catch_r && state_r == REF_IDLE && !catch_on) begin
       catch_r <= 1'b0;
+      fresh_r <= '0;
+    end else if (catch_r) begin
+      fresh_r <= fresh_r | accrue;
     end
   end
 
@@ -910,10 +928,12 @@ module evn_refresh
     o_ref_valid && state_r == REF_ISSUE && kind_r == KIND_PREP
     |-> (all_r ? over_entry_now : self_over_now[target_r]));
 
-  // the round-robin catch-up steps only past a bank that owes nothing
+  // the round-robin order steps only past a bank that owes nothing, or in
+  // the catch-up past one that accrued after the exit refresh
   a_round_catch :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    state_r == REF_IDLE && round_nxt != round_r |-> level_t'(owed[round_r]) < level_t'(1));
+    state_r == REF_IDLE && round_nxt != round_r
+    |-> level_t'(owed[round_r]) < level_t'(1) || (catch_on && fresh_r[round_r]));
 `endif
 
 endmodule
