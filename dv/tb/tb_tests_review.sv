@@ -508,6 +508,9 @@ endtask
 // must move past the paid banks to bank 0. The REFPBs after the exit
 // refresh must then go to bank 0 and up in bank order, the banks owing at
 // the exit one tpbR2pbR apart, and every later accrual is met by its REFPB.
+// When behind, the order stands at the next bank to accrue with every bank
+// before it owing. The banks owing at the exit refresh still go first, from
+// bank 0, and the banks that accrue after it follow in the next round.
 // Accrual times are those of the REFPBs before PDE, moved on by the stay.
 localparam int unsigned REVIEW_T5_PD_BANK = 11;
 localparam int unsigned REVIEW_T5_PD_IDLE = 8;
@@ -529,6 +532,8 @@ task automatic review_t5_order_phase(bit behind);
   longint unsigned        refab_tck;
   longint unsigned        request_tck;
   longint unsigned        queue_end;
+  longint unsigned        counted;
+  int                     pending;
   int                     index;
   int                     pde;
   int                     sre;
@@ -694,9 +699,7 @@ task automatic review_t5_order_phase(bit behind);
   // Order: bank 0 and up, one bank after another
   expect_bank = 0;
   served      = 0;
-  for (
-      int i = refab + 1; i < power_events[0].size() && served < 2 * NUM_BANKS && !behind; i++
-  ) begin
+  for (int i = refab + 1; i < power_events[0].size() && served < 2 * NUM_BANKS; i++) begin
     if (power_events[0][i].cmd != CMD_REFPB) continue;
     if (power_events[0][i].bank != expect_bank) begin
       fail($sformatf(
@@ -711,7 +714,7 @@ task automatic review_t5_order_phase(bit behind);
     served++;
     expect_bank = (expect_bank + 1) % NUM_BANKS;
   end
-  if (served < 2 * NUM_BANKS && !behind)
+  if (served < 2 * NUM_BANKS)
     fail($sformatf(
          "%s: %0d REFPBs in bank order after the exit refresh, %0d expected",
          name,
@@ -719,10 +722,30 @@ task automatic review_t5_order_phase(bit behind);
          2 * NUM_BANKS
          ));
 
-  // Lag: every accrual after the catch-up met by its REFPB
-  queue_end = refab_tck + timing_now[T_RFCAB] + owing_at_exit * timing_now[T_PBR2PBR] + stagger;
-  late      = 0;
-  checked   = 0;
+  // Lag: every accrual after the catch-up met by its REFPB. The catch-up
+  // takes one tpbR2pbR for each bank owing at the exit refresh and for each
+  // accrual after that refresh until it ends.
+  pending   = owing_at_exit;
+  queue_end = refab_tck + timing_now[T_RFCAB];
+  counted   = refab_tck;
+  while (pending > 0) begin
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      for (int n = 1; n < 6; n++) begin
+        longint unsigned accrual;
+        accrual = refpb_tck[b] + n * timing_now[T_REFI];
+        if (accrual > sre_tck) accrual += srx_tck - sre_tck;
+        if (accrual > counted && accrual <= queue_end) pending++;
+      end
+    end
+    counted = queue_end;
+    pending--;
+    queue_end += timing_now[T_PBR2PBR];
+  end
+  $display("%s: catch-up expected to end %0d tCK after the exit refresh", name,
+           queue_end - refab_tck);
+  queue_end += stagger;
+  late    = 0;
+  checked = 0;
   for (int b = 0; b < NUM_BANKS; b++) begin
     for (int n = 1; n < 6; n++) begin
       longint unsigned accrual;
@@ -753,8 +776,8 @@ task automatic review_t5_order_phase(bit behind);
     end
   end
   $display(
-      "%s: %0d banks owing at the exit refresh, %0d REFPBs in order from bank 0%s, %0d later accruals checked, %0d late",
-      name, owing_at_exit, served, behind ? " (not checked)" : "", checked, late);
+      "%s: %0d banks owing at the exit refresh, %0d REFPBs in order from bank 0, %0d later accruals checked, %0d late",
+      name, owing_at_exit, served, checked, late);
   if (late > 4) fail($sformatf("%s: %0d accruals late in all", name, late));
   if (checked == 0) fail($sformatf("%s: no accrual in the checked span", name));
   for (int b = 0; b < NUM_BANKS; b++) begin
