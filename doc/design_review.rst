@@ -118,10 +118,11 @@ T4   The fixed service term of 4,096 cycles holds low      The service term is s
      at the reset timing table only (about 4,059           table.                                       every test
      cycles in the worst case). A tRCD of 17
      tCK raises it to about 4,187.
-T5   Round-robin mode after a self-refresh stay   low      At the exit refresh the order moves to the   review_t5_rr_exit,
-     of 700 cycles leaves the order at bank 5,             next bank to accrue.                         review_t5_rr_catch_up;
-     so bank 12 waits 877 cycles past its                                                               review_t5_rr_behind
-     accrual in every interval.                                                                         fails (known issues)
+T5   Round-robin mode after a self-refresh stay   low      The order waits only at the next bank to     review_t5_rr_exit,
+     of 700 cycles leaves the order at bank 5,             accrue with no bank owing. After the exit    review_t5_rr_catch_up,
+     so bank 12 waits 877 cycles past its                  refresh it refreshes the banks owing there   review_t5_rr_behind,
+     accrual in every interval.                            first, then those that accrued since.        formal refresh proof
+                                                                                                        (round)
 T6   A drain fed at the full write rate, started  held     A read's hold count cannot restart while it  sched_drain_stream,
      by the high watermark, a fence, an empty              is aged, so it waits at most the age cap     top_drain_rate_4ch
      read queue or a read on an older write.               and the hold plus service.

@@ -50,23 +50,8 @@ No. Test or proof                 Reason and state
                                   cases pass, and induction steps fail or are undecided from states
                                   not traced back to reset. Every piece runs as a concurrent
                                   assertion in make test, the causes per phase only in
-                                  top_fallback_age_cause (item 4).
-3   review_t5_rr_behind           Design review case T5 with the order at the next bank to accrue.
-                                  Round-robin mode, postpone 3, pull-in 0, power-down entered after
-                                  the REFPB of bank 11 and self-refresh requested just after bank 8
-                                  accrues in the next interval. The entry pays banks 12 to 15, and
-                                  at the exit refresh banks 0 to 11 owe one each while the order
-                                  stands at bank 12, the next bank to accrue. The rule of section
-                                  7.4 stops the order there, so the first of the owing banks gets
-                                  its REFPB 672 tCK after the exit refresh (at most 416 expected
-                                  for refreshes one tpbR2pbR apart) and the last 1,464 tCK after
-                                  it, and 20 of 24 later accruals have no REFPB within 64 tCK, the
-                                  phase lag of case T5 in every interval. No bank owed the device
-                                  more than one. The section's stated aim that each bank is again
-                                  refreshed as soon as its refresh accrues does not follow from its
-                                  rule here. review_t5_rr_catch_up, where the order stands at a
-                                  paid bank ahead of the next bank to accrue, passes.
-4   top_fallback_age_cause        The causes-per-phase checker of the age-cap proof
+                                  top_fallback_age_cause (item 3).
+3   top_fallback_age_cause        The causes-per-phase checker of the age-cap proof
                                   (fv_sched_cause_sva), bound into top_fallback_age in the
                                   simulator with a loose bound of 64 commands of other requests in
                                   one phase of the oldest request past the cap, fired near cycle
@@ -88,7 +73,7 @@ The items below are missed targets and steps that do not pass.
 === ============================= =================================================================
 No. Item                          Reason and state
 === ============================= =================================================================
-5   400 MHz not met before        ``make synth`` builds against a clock 300 ps shorter than the
+4   400 MHz not met before        ``make synth`` builds against a clock 300 ps shorter than the
     layout, shipped build         specification's and reports against the 2,500 ps clock of the
                                   SDC. The one-channel build meets it with 69.0 ps to spare, and
                                   its worst path runs in the reorder buffer, from the window's head
@@ -105,11 +90,11 @@ No. Item                          Reason and state
                                   the one-channel paths into the ledger's owed counts (-38.4 ps
                                   before) and the arbiter's all-bank and self-refresh legality
                                   (-35.1 ps before).
-6   Engine area                   The shipped build synthesizes to about 2.0 million cells and the
+5   Engine area                   The shipped build synthesizes to about 2.0 million cells and the
                                   one-channel build to about 1.14 million. The pooling accumulators
                                   and their drain buffer hold about 112,000 bits in flops, and each
                                   channel's scheduler takes about 220,000 cells.
-7   Layout of three blocks        ``make pnr`` lays out the one-channel build in 18 blocks. Fifteen
+6   Layout of three blocks        ``make pnr`` lays out the one-channel build in 18 blocks. Fifteen
     not on the RTL that ships     pass on the RTL that ships: every net routed, no DRC fault, setup
                                   and hold met at WC and BC, and the routed netlist proved equal to
                                   the RTL. The accumulator stage (pool_acc, 479,336 cells) passes
@@ -129,7 +114,7 @@ No. Item                          Reason and state
                                   was stopped unfinished. The host block was not laid out in this
                                   run. The top level has no logic of its own at one channel (one
                                   AND gate of the init flags), so it has no block.
-8   Coverage not in CI            ``make coverage`` is kept out of CI because the whole coverage
+7   Coverage not in CI            ``make coverage`` is kept out of CI because the whole coverage
                                   list has not finished through it. In the last run, on a machine
                                   loaded to 35 to 48 on eight cores, 24 of 91 tests passed and the
                                   others were stopped or not run. Over those 24 tests 93.5% of
@@ -140,7 +125,7 @@ No. Item                          Reason and state
                                   passed in 399 s, and needs a run of its own. One scheduler
                                   testbench fault that only Verilator showed (bit writes to a bank
                                   mask) is fixed.
-9   CI time                       The last complete clean-clone run of the earlier settings passed
+8   CI time                       The last complete clean-clone run of the earlier settings passed
                                   in 7,130 s, just inside the 7,200 s limit, bounded by the
                                   four-channel performance runs in the simulator of ``make test``
                                   (about 2,480 s each). The performance runs now run in one
@@ -170,43 +155,43 @@ The items below are limits of the design or of its verification.
 === ============================= =================================================================
 No. Item                          Reason and state
 === ============================= =================================================================
-10  Power states need room in     Self-refresh and power-down are not entered when the postpone
+9   Power states need room in     Self-refresh and power-down are not entered when the postpone
     the ledger                    and pull-in limits add up to less than two, because no bank can
                                   reach the postpone limit minus two. In per-bank modes a
                                   self-refresh request also needs three, because a bank that is
                                   behind its staggered accrual counts one more at entry.
-11  Utilization with row updates  With 30% row-update writes and per-bank refresh the four channels
+10  Utilization with row updates  With 30% row-update writes and per-bank refresh the four channels
                                   reach 70.9% to 72.0% of peak, with 1.4 to 1.7 read-write
                                   turnarounds per watermark drain (``make test``,
                                   perf_ratio_updates). All-bank and round-robin refresh reach 62.3%
                                   to 66.8% and 64.8% to 69.0% over 40,000 cycles (perf_updates_*).
                                   No target covers this traffic.
-12  Pooling capacity not          Two rows per cycle at D up to 128 and 0.5 at D = 512 are the
+11  Pooling capacity not          Two rows per cycle at D up to 128 and 0.5 at D = 512 are the
     observable at the port        pool's capacity. Four release lanes carry only 1.33 and 0.44
                                   rows per cycle of such rows, so pool_rate checks the port limit
                                   at those sizes.
-13  Fetcher rate on tiny bags     The token generator starts at most one bag per cycle, so bags of
+12  Fetcher rate on tiny bags     The token generator starts at most one bag per cycle, so bags of
                                   zero or one index run at one token per cycle.
-14  One piece per channel per     The address map enqueues one piece per channel per cycle, so the
+13  One piece per channel per     The address map enqueues one piece per channel per cycle, so the
     cycle                         one-channel build splits about 1.1 rows per cycle.
-15  Murphi pick model cut down    The pick model forces bank 0 only and sends writes to row 1 of
+14  Murphi pick model cut down    The pick model forces bank 0 only and sends writes to row 1 of
                                   bank 0 only, to stay within five minutes. It therefore never
                                   holds writes to two rows of one bank, and a drain that closes a
                                   row between its own writes is not model-checked. It found no
                                   error in 341,772 states in 52 s on a loaded machine, and every
                                   counterexample switch still gives its counterexample (``make
                                   model``).
-16  Test stimulus gaps            The read queues' fill before reset is inferred from the device's
+15  Test stimulus gaps            The read queues' fill before reset is inferred from the device's
                                   owed reads. A histogram bin's saturation needs 2^32 pieces and is
                                   not reached, so the largest-owed counter's saturation stands in
                                   for it (top_owed_max_4ch). review_t1_srx_bank15 reaches review
                                   case T1 only when an SRE lands in a window of 83 tCK, so it
                                   aims up to ten requests by the entry times seen so far. In
                                   ``make test`` the second request landed there.
-17  slang pedantic warnings       Lint runs slang at its default warnings with every warning an
+16  slang pedantic warnings       Lint runs slang at its default warnings with every warning an
                                   error. Its extra warning groups report about 350 findings that
                                   have not been reviewed.
-18  Refresh proofs' environment   The refresh proofs hold for two banks, a tREFI of 64 and ready
+17  Refresh proofs' environment   The refresh proofs hold for two banks, a tREFI of 64 and ready
                                   bits low for at most 3 cycles. Other timing values and bank
                                   counts are covered by simulation only, and the device's own
                                   refresh-debt check is not modelled in the proofs. The force and
@@ -220,7 +205,7 @@ No. Item                          Reason and state
                                   top_refresh_tight), and that the scheduler leaves such a cycle.
                                   The proofs start refresh and end the init sequence together, so
                                   refresh in the init waits is checked by top_init_wait_4ch alone.
-19  Progress bound limits         The wait bound of section 7.2 counts the fallback REFABs of
+18  Progress bound limits         The wait bound of section 7.2 counts the fallback REFABs of
                                   per-bank mode apart, by an argument that holds while a bank
                                   accrues fewer than P + Q times within the bound. The reset
                                   settings meet it, and the term is reasoned, not proved. The
@@ -235,7 +220,7 @@ No. Item                          Reason and state
                                   bound with every refresh costed as a REFAB, 25 reads were past the
                                   age cap across one of 24 fallbacks and the longest wait of any
                                   read was 528 cycles.
-20  Per-bank settings below the   With a postpone limit plus pull-in limit at or below
+19  Per-bank settings below the   With a postpone limit plus pull-in limit at or below
     supported range               floor(B / (tREFI / 2)) + 1 of section 7.2 (five with the reset
                                   timing table), per-bank fallbacks can follow each other with no
                                   room for an activate. With postpone 1, pull-in 0 and a fallback
@@ -243,18 +228,18 @@ No. Item                          Reason and state
                                   holds the channel for 140 cycles, so no ACT issues (design review
                                   case U4). Section 7.4 states the supported range, and the engine
                                   does not refuse other settings. No test runs below the range.
-21  Power-state term of the wait  Section 7.2 adds the self-refresh and power-down exit terms
+20  Power-state term of the wait  Section 7.2 adds the self-refresh and power-down exit terms
     bound                         outside the expression for B, but the ledger keeps accruing in
                                   those counted cycles, so n and f can each rise by one. With two
                                   self-refresh stays in per-bank mode the stated bound is 7,947
                                   cycles where the terms solved together give 8,173 (design review
                                   case U5). The scheduler checker applies the stated, smaller
                                   figure, and no test has exceeded it.
-22  Drain held by the oldest read A watermark drain whose writes all fall in the bank of the
+21  Drain held by the oldest read A watermark drain whose writes all fall in the bank of the
                                   channel's oldest read, when that read misses, can stay on for
                                   the whole drain hold of 512 cycles before its first WR, as the
                                   rules of section 7.2 allow. It is slow but bounded.
-23  Simulator restarts under      Under memory pressure the simulator of ``make test`` can restart
+22  Simulator restarts under      Under memory pressure the simulator of ``make test`` can restart
     memory pressure               a run after an internal fault and print that the output before
                                   the restart is not to be trusted. The runs seen ended normally.
 === ============================= =================================================================
