@@ -54,21 +54,6 @@ No. Test or proof                 Reason and state
                                   solver time. It passed in 159 s at a load average of 30, but at
                                   45 to 80 it took 279 and 315 s and timed out twice at its 300 s
                                   limit.
-3   review_t5_rr_behind           Design review case T5 with the order at the next bank to accrue.
-                                  Round-robin mode, postpone 3, pull-in 0, power-down entered after
-                                  the REFPB of bank 11 and self-refresh requested just after bank 8
-                                  accrues in the next interval. The entry pays banks 12 to 15, and
-                                  at the exit refresh banks 0 to 11 owe one each while the order
-                                  stands at bank 12, the next bank to accrue. The rule of section
-                                  7.4 stops the order there, so the first of the owing banks gets
-                                  its REFPB 672 tCK after the exit refresh (at most 416 expected
-                                  for refreshes one tpbR2pbR apart) and the last 1,464 tCK after
-                                  it, and 20 of 24 later accruals have no REFPB within 64 tCK, the
-                                  phase lag of case T5 in every interval. No bank owed the device
-                                  more than one. The section's stated aim that each bank is again
-                                  refreshed as soon as its refresh accrues does not follow from its
-                                  rule here. review_t5_rr_catch_up, where the order stands at a
-                                  paid bank ahead of the next bank to accrue, passes.
 === ============================= =================================================================
 
 1.2 Targets and sign-off steps
