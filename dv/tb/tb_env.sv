@@ -1117,9 +1117,12 @@ task automatic finish_test();
   end
   $display("%0d jobs checked, %0d host read bursts, %0d host write bursts, %0d window writes",
            jobs_checked, u_host.read_bursts, u_host.write_bursts, u_win.writes_done);
+  // The error exit is taken only on errors, because a process may run on
+  // past $finish to the end of its time step (as in Verilator).
   if (total_errors() == 0) begin
     $display("TEST PASSED");
     $finish;
+  end else begin
+    $fatal(1, "%0d errors", total_errors());
   end
-  $fatal(1, "%0d errors", total_errors());
 endtask
