@@ -73,16 +73,22 @@ endef
 # reads their coverage runs' logs and waits for those runs.
 cov_log_deps  = $(patsubst %.log,%.dat,$(filter $(COV_DIR)/run/%.log,$(subst =, ,$(call cov_plusargs,$(1)))))
 
+# Each run records its CPU seconds, and a run past COV_TIME_LIMIT seconds of
+# wall time is stopped and fails.
+COV_TIME_LIMIT ?= 5400
+
 define cov_run_rule
 $(COV_DIR)/run/$(1).dat: $(COV_DIR)/build/$(call cov_key,$(1))/sim $(call cov_log_deps,$(1))
 	@mkdir -p $(COV_DIR)/run
-	@rm -f $$@ $$@.part
+	@rm -f $$@ $$@.part $(COV_DIR)/run/$(1).cpu
 	@start=$$$$(date +%s); \
-	if $$< +verilator+seed+$($(1)_SEED) $(if $(strip $($(1)_RANDSTATE)),+verilator+rand+reset+2) \
+	if timeout $(COV_TIME_LIMIT) /usr/bin/time -f '%U' -o $(COV_DIR)/run/$(1).cpu \
+	     $$< +verilator+seed+$($(1)_SEED) $(if $(strip $($(1)_RANDSTATE)),+verilator+rand+reset+2) \
 	     +verilator+coverage+file+$$@.part $(call cov_plusargs,$(1)) \
 	     > $(COV_DIR)/run/$(1).log 2>&1 && grep -q '^TEST PASSED' $(COV_DIR)/run/$(1).log \
 	     && [ -f $$@.part ]; then \
-	  mv $$@.part $$@; echo "PASS $(1)  ($$$$(( $$$$(date +%s) - start )) s)"; \
+	  mv $$@.part $$@; \
+	  echo "PASS $(1)  ($$$$(( $$$$(date +%s) - start )) s, $$$$(tail -1 $(COV_DIR)/run/$(1).cpu) s CPU)"; \
 	else \
 	  echo "FAIL $(1)  ($$$$(( $$$$(date +%s) - start )) s, log: $(COV_DIR)/run/$(1).log)"; \
 	fi
