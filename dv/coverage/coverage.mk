@@ -74,7 +74,8 @@ endef
 cov_log_deps  = $(patsubst %.log,%.dat,$(filter $(COV_DIR)/run/%.log,$(subst =, ,$(call cov_plusargs,$(1)))))
 
 # Each run records its CPU seconds, and a run past COV_TIME_LIMIT seconds of
-# wall time is stopped and fails.
+# wall time is stopped and fails. Output is line-buffered, so that the log of
+# a long or stopped run shows how far it got.
 COV_TIME_LIMIT ?= 5400
 
 define cov_run_rule
@@ -83,7 +84,7 @@ $(COV_DIR)/run/$(1).dat: $(COV_DIR)/build/$(call cov_key,$(1))/sim $(call cov_lo
 	@rm -f $$@ $$@.part $(COV_DIR)/run/$(1).cpu
 	@start=$$$$(date +%s); \
 	if timeout $(COV_TIME_LIMIT) /usr/bin/time -f '%U' -o $(COV_DIR)/run/$(1).cpu \
-	     $$< +verilator+seed+$($(1)_SEED) $(if $(strip $($(1)_RANDSTATE)),+verilator+rand+reset+2) \
+	     stdbuf -oL $$< +verilator+seed+$($(1)_SEED) $(if $(strip $($(1)_RANDSTATE)),+verilator+rand+reset+2) \
 	     +verilator+coverage+file+$$@.part $(call cov_plusargs,$(1)) \
 	     > $(COV_DIR)/run/$(1).log 2>&1 && grep -q '^TEST PASSED' $(COV_DIR)/run/$(1).log \
 	     && [ -f $$@.part ]; then \
