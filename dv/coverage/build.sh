@@ -61,12 +61,22 @@ done
 # compiled at -O1, because at -O0 the loops of the channel run through
 # helper calls and a four-channel run was ten times slower. The runtime
 # library is small and takes -O2.
+#
+# The plain build of the performance runs unrolls loops of up to 64 passes
+# and 4,000 statements in all, which takes the inner loops over the queue
+# entries but not the loops around them. Left as a loop, the third index of
+# the age-order checker's transitive check, whose body is empty at 64
+# entries, still counted to 64 for every pair of entries and took about 30%
+# of a four-channel run.
 opt=${COV_OPT:--O1}
-speed=(--unroll-count 4 --unroll-stmts 200 -fno-life -fno-life-post -fno-dfg --output-split-cfuncs 500)
+unroll=(--unroll-count 4 --unroll-stmts 200)
 kind=()
 if [ "${BUILD_KIND:-coverage}" = coverage ]; then
   kind=(dv/coverage/coverage.vlt --coverage-line --coverage-user)
+else
+  unroll=(--unroll-count 64 --unroll-stmts 4000)
 fi
+speed=("${unroll[@]}" -fno-life -fno-life-post -fno-dfg --output-split-cfuncs 500)
 
 # shellcheck disable=SC2086
 /usr/bin/time -f "verilator: %e s wall, %U s user" \
