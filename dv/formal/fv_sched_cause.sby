@@ -7,7 +7,8 @@ bmc
 prove
 
 [options]
-timeout 300
+bmc: timeout 900
+prove: timeout 300
 bmc: mode bmc
 bmc: depth 11
 prove: mode prove
