@@ -57,45 +57,20 @@ module fv_sched_pick
   // ==========================================================================
   // Below eight banks every bank is in group 0, so the queues fill only the
   // candidates of group 0 and the others are tied off.
-  logic [      3:0]                 rd_valid;
-  logic [      3:0][  RQ_IDX_W-1:0] rd_idx;
-  logic [      3:0][BANK_IDX_W-1:0] rd_bank;
-  logic [      3:0][  NBURST_W-1:0] rd_left;
-  logic [      3:0]                 rd_started;
-  logic [      3:0][     AGE_W-1:0] rd_age;
-  logic [      3:0]                 rd_over;
-  logic [      3:0]                 rd_lead;
-  logic [      3:0]                 wr_valid;
-  logic [      3:0][  WQ_IDX_W-1:0] wr_idx;
-  logic [      3:0][BANK_IDX_W-1:0] wr_bank;
-  logic [      3:0][     AGE_W-1:0] wr_age;
-  logic [      3:0]                 wr_over;
-  logic [      3:0]                 wr_lead;
-  logic [      7:0][     AGE_W-1:0] col_age_nxt;
-
-  // The first stage registers its candidates' ages, so the free ages are
-  // next cycle's and the unit sees them a cycle later
-  logic [AGE_W-1:0]                 rd_age_r;
-  logic [AGE_W-1:0]                 wr_age_r;
-  logic [      7:0][     AGE_W-1:0] row_age_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      rd_age_r  <= '0;
-      wr_age_r  <= '0;
-      row_age_r <= '0;
-    end else begin
-      rd_age_r  <= i_rd_age;
-      wr_age_r  <= i_wr_age;
-      row_age_r <= i_row_age;
-    end
-  end
-
-  always_comb begin
-    col_age_nxt    = '0;
-    col_age_nxt[0] = i_wr_age;
-    col_age_nxt[4] = i_rd_age;
-  end
+  logic [3:0]                 rd_valid;
+  logic [3:0][  RQ_IDX_W-1:0] rd_idx;
+  logic [3:0][BANK_IDX_W-1:0] rd_bank;
+  logic [3:0][  NBURST_W-1:0] rd_left;
+  logic [3:0]                 rd_started;
+  logic [3:0][     AGE_W-1:0] rd_age;
+  logic [3:0]                 rd_over;
+  logic [3:0]                 rd_lead;
+  logic [3:0]                 wr_valid;
+  logic [3:0][  WQ_IDX_W-1:0] wr_idx;
+  logic [3:0][BANK_IDX_W-1:0] wr_bank;
+  logic [3:0][     AGE_W-1:0] wr_age;
+  logic [3:0]                 wr_over;
+  logic [3:0]                 wr_lead;
 
   always_comb begin
     rd_valid      = '0;
@@ -117,13 +92,13 @@ module fv_sched_pick
     rd_bank[0]    = i_rd_bank;
     rd_left[0]    = i_rd_left;
     rd_started[0] = i_rd_started;
-    rd_age[0]     = rd_age_r;
+    rd_age[0]     = i_rd_age;
     rd_over[0]    = i_rd_over;
     rd_lead[0]    = i_rd_lead;
     wr_valid[0]   = i_wr_valid;
     wr_idx[0]     = i_wr_idx;
     wr_bank[0]    = i_wr_bank;
-    wr_age[0]     = wr_age_r;
+    wr_age[0]     = i_wr_age;
     wr_over[0]    = i_wr_over;
     wr_lead[0]    = i_wr_lead;
   end
@@ -176,10 +151,8 @@ module fv_sched_pick
       .i_row_valid    (i_row_valid),
       .i_row_bank     (i_row_bank),
       .i_row_row      (i_row_row),
-      .i_row_age      (row_age_r),
+      .i_row_age      (i_row_age),
       .i_row_lead     (i_row_lead),
-      .i_col_age_nxt  (col_age_nxt),
-      .i_row_age_nxt  (i_row_age),
       .i_open         (i_open),
       .i_touched      (i_touched),
       .i_keep_open    (i_keep_open),
@@ -230,7 +203,7 @@ module fv_sched_pick
       .i_row_valid    (i_row_valid),
       .i_row_bank     (i_row_bank),
       .i_row_row      (i_row_row),
-      .i_row_age      (row_age_r),
+      .i_row_age      (i_row_age),
       .i_open         (i_open),
       .i_touched      (i_touched),
       .i_rdy_act      (i_rdy_act),

@@ -140,8 +140,6 @@ module evn_sched
   logic [           3:0][BANK_IDX_W-1:0] rd_row_bank;
   logic [           3:0][     ROW_W-1:0] rd_row_row;
   logic [           3:0][     AGE_W-1:0] rd_row_age;
-  logic [           3:0][     AGE_W-1:0] rd_col_age_nxt;
-  logic [           3:0][     AGE_W-1:0] rd_row_age_nxt;
   logic [           3:0]                 rd_row_lead;
   logic [           3:0]                 wr_col_valid;
   logic [           3:0][  WQ_IDX_W-1:0] wr_col_idx;
@@ -154,8 +152,6 @@ module evn_sched
   logic [           3:0][BANK_IDX_W-1:0] wr_row_bank;
   logic [           3:0][     ROW_W-1:0] wr_row_row;
   logic [           3:0][     AGE_W-1:0] wr_row_age;
-  logic [           3:0][     AGE_W-1:0] wr_col_age_nxt;
-  logic [           3:0][     AGE_W-1:0] wr_row_age_nxt;
   logic [           3:0]                 wr_row_lead;
 
   // Second-stage issue
@@ -415,13 +411,11 @@ module evn_sched
       .o_col_age      (rd_col_age),
       .o_col_over     (rd_col_over),
       .o_col_lead     (rd_col_lead),
-      .o_col_age_nxt  (rd_col_age_nxt),
       .o_row_valid    (rd_row_valid),
       .o_row_bank     (rd_row_bank),
       .o_row_row      (rd_row_row),
       .o_row_age      (rd_row_age),
       .o_row_lead     (rd_row_lead),
-      .o_row_age_nxt  (rd_row_age_nxt),
       .i_issue        (rd_issue),
       .i_issue_idx    (rd_issue_idx),
       .i_issue_last   (rd_issue_last),
@@ -490,13 +484,11 @@ module evn_sched
       .o_col_age      (wr_col_age),
       .o_col_over     (wr_col_over),
       .o_col_lead     (wr_col_lead),
-      .o_col_age_nxt  (wr_col_age_nxt),
       .o_row_valid    (wr_row_valid),
       .o_row_bank     (wr_row_bank),
       .o_row_row      (wr_row_row),
       .o_row_age      (wr_row_age),
       .o_row_lead     (wr_row_lead),
-      .o_row_age_nxt  (wr_row_age_nxt),
       .i_data_read    (wr_read),
       .i_data_idx     (wr_read_idx),
       .i_issue        (wr_issue),
@@ -550,8 +542,6 @@ module evn_sched
       .i_row_row      ({rd_row_row, wr_row_row}),
       .i_row_age      ({rd_row_age, wr_row_age}),
       .i_row_lead     ({rd_row_lead, wr_row_lead}),
-      .i_col_age_nxt  ({rd_col_age_nxt, wr_col_age_nxt}),
-      .i_row_age_nxt  ({rd_row_age_nxt, wr_row_age_nxt}),
       .i_open         (open),
       .i_touched      (touched),
       .i_keep_open    (keep_open_r),

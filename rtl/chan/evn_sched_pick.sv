@@ -47,10 +47,6 @@ module evn_sched_pick
     input logic [7:0][     AGE_W-1:0] i_row_age,
     input logic [7:0]                 i_row_lead,
 
-    // Next cycle's candidate ages, writes in 0 to 3 and reads in 4 to 7
-    input logic [7:0][AGE_W-1:0] i_col_age_nxt,
-    input logic [7:0][AGE_W-1:0] i_row_age_nxt,
-
     // Bank state and arbiter
     input logic [NUM_BANKS-1:0] i_open,
     input logic [NUM_BANKS-1:0] i_touched,
@@ -100,30 +96,6 @@ module evn_sched_pick
   assign last_bg = BG_W'(last_bank_r >> BA_USED_W);
 
   // ==========================================================================
-  // Age compares
-  // ==========================================================================
-  // Each pair of candidate ages is compared a cycle ahead, on the ages that
-  // the first stage is about to register. The compare sat on the path from
-  // the candidate registers through the grant into the refresh ledger and the
-  // arbiter's legality, and missed the clock there.
-  logic [7:0][7:0] col_gt_r;
-  logic [7:0][7:0] row_gt_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      col_gt_r <= '0;
-      row_gt_r <= '0;
-    end else begin
-      for (int k = 0; k < 8; k++) begin
-        for (int j = 0; j < 8; j++) begin
-          col_gt_r[k][j] <= (i_col_age_nxt[k] > i_col_age_nxt[j]);
-          row_gt_r[k][j] <= (i_row_age_nxt[k] > i_row_age_nxt[j]);
-        end
-      end
-    end
-  end
-
-  // ==========================================================================
   // Column readiness
   // ==========================================================================
   // A withheld bank takes only the next burst of a piece in progress. A write
@@ -170,7 +142,7 @@ module evn_sched_pick
       behind_wr[k] = 1'b0;
       if (k >= 4) begin
         for (int j = 0; j < 4; j++) begin
-          behind_wr[k] |= col_live[j] && col_over[j] && !col_gt_r[k][j];
+          behind_wr[k] |= col_live[j] && col_over[j] && !(col_age[k] > col_age[j]);
         end
       end
     end
@@ -219,17 +191,16 @@ module evn_sched_pick
   // oldest entry of each queue and a piece boosted on a held bank, and a
   // mark wins the tie. The marks are registered and sit beside the age
   // compare, off the path through ok.
-  // Ages are equal where neither is greater.
-  function automatic logic [7:0] oldest(input logic [7:0] ok, input logic [7:0][7:0] gt,
+  function automatic logic [7:0] oldest(input logic [7:0] ok, input logic [7:0][AGE_W-1:0] age,
                                         input logic [7:0] lead);
     logic [7:0] win;
     for (int k = 0; k < 8; k++) begin
       win[k] = ok[k];
       for (int j = 0; j < 8; j++) begin
         if (j != k) begin
-          if (ok[j] && !(gt[k][j] || (!gt[j][k]
-                                      && ((lead[k] && !lead[j])
-                                          || ((lead[k] == lead[j]) && (k < j)))))) begin
+          if (ok[j] && !((age[k] > age[j]) || ((age[k] == age[j])
+                                               && ((lead[k] && !lead[j])
+                                                   || ((lead[k] == lead[j]) && (k < j)))))) begin
             win[k] = 1'b0;
           end
         end
@@ -243,8 +214,8 @@ module evn_sched_pick
   logic [7:0] col_lead;
 
   assign col_lead = {i_rd_lead, i_wr_lead};
-  assign col_win  = oldest(col_ok, col_gt_r, col_lead);
-  assign row_win  = oldest(row_ok, row_gt_r, i_row_lead);
+  assign col_win  = oldest(col_ok, col_age, col_lead);
+  assign row_win  = oldest(row_ok, i_row_age, i_row_lead);
 
   // ==========================================================================
   // Column offer
@@ -353,23 +324,6 @@ module evn_sched_pick
   // Assertions
   // ==========================================================================
 `ifndef SYNTHESIS
-  logic ages_agree;
-
-  always_comb begin
-    ages_agree = 1'b1;
-    for (int k = 0; k < 8; k++) begin
-      for (int j = 0; j < 8; j++) begin
-        if ((col_gt_r[k][j] != (col_age[k] > col_age[j]))
-            || (row_gt_r[k][j] != (i_row_age[k] > i_row_age[j]))) begin
-          ages_agree = 1'b0;
-        end
-      end
-    end
-  end
-
-  // the early compares match the registered ages
-  a_ages_agree :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) ages_agree);
   a_col_onehot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(col_win));
   a_row_onehot :

@@ -67,7 +67,6 @@ module evn_sched_rdq
     output logic [3:0][     AGE_W-1:0] o_col_age,
     output logic [3:0]                 o_col_over,
     output logic [3:0]                 o_col_lead,
-    output logic [3:0][     AGE_W-1:0] o_col_age_nxt,
 
     // Row candidates per bank group
     output logic [3:0]                 o_row_valid,
@@ -75,7 +74,6 @@ module evn_sched_rdq
     output logic [3:0][     ROW_W-1:0] o_row_row,
     output logic [3:0][     AGE_W-1:0] o_row_age,
     output logic [3:0]                 o_row_lead,
-    output logic [3:0][     AGE_W-1:0] o_row_age_nxt,
 
     // Burst issued by the second stage
     input logic                  i_issue,
@@ -493,10 +491,6 @@ module evn_sched_rdq
       o_row_lead    <= row_lead_nxt;
     end
   end
-
-  // The second stage compares next cycle's ages ahead of its registers
-  assign o_col_age_nxt = col_age_nxt;
-  assign o_row_age_nxt = row_age_nxt;
 
   // ==========================================================================
   // Per-bank summaries
