@@ -222,7 +222,10 @@ pool_acc_PNR_PARAMS := MAX_CHUNKS=1
 # Hold padding at the accumulator's inputs lands on nets that setup paths
 # share, and routing then took the last 1.5 ps of one of them at WC. The
 # repair keeps 30 ps of setup in hand so that the padding cannot use it up.
-pool_acc_PNR_VARS  := SETUP_SLACK_MARGIN=30
+# Without M6 and M7 its routing demand of M2 to M5 rises by about two fifths,
+# so it is placed at a lower utilization and density than other blocks.
+pool_acc_PNR_UTIL  := 35
+pool_acc_PNR_VARS  := SETUP_SLACK_MARGIN=30 PLACE_DENSITY=0.50
 pool_out_PNR_TOP   := evn_pool_out
 pool_PNR_TOP       := evn_pool
 pool_PNR_PARAMS    := DIM_LIMIT=128
