@@ -109,26 +109,31 @@ No. Item                          Reason and state
                                   one-channel build to about 1.14 million. The pooling accumulators
                                   and their drain buffer hold about 112,000 bits in flops, and each
                                   channel's scheduler takes about 220,000 cells.
-7   Layout of three blocks        ``make pnr`` lays out the one-channel build in 18 blocks. Fifteen
-    not on the RTL that ships     pass on the RTL that ships: every net routed, no DRC fault, setup
+7   Layout of the pooling unit    ``make pnr`` lays out the one-channel build in 18 blocks. Sixteen
+    not finished                  pass on the RTL that ships: every net routed, no DRC fault, setup
                                   and hold met at WC and BC, and the routed netlist proved equal to
-                                  the RTL. The accumulator stage (pool_acc, 479,336 cells) passes
-                                  with 30 ps of setup margin in its timing repair, after its first
-                                  layout missed WC setup by 1.5 ps. The pooling unit around its
-                                  stages (pool, 3,872 cells of its own logic) stops in the
-                                  power-grid step of its floorplan, because the stages route up to
-                                  M7 and their abstract views block M6 over each stage, so the
-                                  parent's straps cannot reach the stages' M5 power pins. The
-                                  stages must be laid out again with their routing capped at M5,
-                                  and the accumulator probably at a lower utilization. Before
-                                  layout, the parent's synthesis also misses by up to 142.9 ps on
-                                  16 wire-only paths from its release inputs into the input stage,
-                                  with ideal clocks. The channel block synthesized to 59,052 cells
-                                  with a worst slack of -47.6 ps before layout (a write queue's
-                                  column age into the refresh ledger's owed counts), and its layout
-                                  was stopped unfinished. The host block was not laid out in this
-                                  run. The top level has no logic of its own at one channel (one
-                                  AND gate of the init flags), so it has no block.
+                                  the RTL. The pooling stages now route at M5 and below, because
+                                  with routing up to M7 their abstract views blocked M6 over each
+                                  stage and the parent's straps could not reach the stages' M5
+                                  power pins, and the parent's power grid stopped. The input,
+                                  preparation and output stages pass with that limit. The
+                                  accumulator stage (pool_acc, 479,336 cells) is placed at 35%
+                                  utilization and 0.50 density, because its layout up to M7 put
+                                  over a quarter of its routing demand on M6 and M7. Its run was
+                                  stopped unfinished in the timing repair after clock tree
+                                  synthesis, 68 minutes in, on a machine loaded to 40 to 67. Its
+                                  placement reached 38.9% utilization with a routing estimate of
+                                  1.11 of capacity in the worst 1% of the die (1.09 in its layout
+                                  up to M7), and the repair stood at 4.6 ps of WC setup slack
+                                  against its margin of 30 ps. Without that stage's views the
+                                  pooling unit around its stages (pool, 3,872 cells of its own
+                                  logic before this change) was neither synthesized nor laid out.
+                                  Its 16 release paths, which missed by up to 142.9 ps in its
+                                  synthesis with ideal clocks, are now registered ahead of the
+                                  input stage, and that change has not been timed. The
+                                  accumulator's earlier layout up to M7 passed with 23.1 ps of WC
+                                  setup slack in 3,354 s. The top level has no logic of its own at
+                                  one channel (one AND gate of the init flags), so it has no block.
 8   Coverage not in CI            ``make coverage`` is kept out of CI because the whole coverage
                                   list has not finished through it. In the last run, on a machine
                                   loaded to 35 to 48 on eight cores, 24 of 91 tests passed and the
