@@ -90,7 +90,7 @@ No. Item                          Reason and state
 === ============================= =================================================================
 5   400 MHz not met before        ``make synth`` builds against a clock 300 ps shorter than the
     layout                        specification's and reports against the 2,500 ps clock of the
-                                  SDC. On the RTL before the changes below, the one-channel build
+                                  SDC. On the RTL before the change below, the one-channel build
                                   met it with 69.0 ps to spare and the shipped build missed by 12.7
                                   ps over 65 endpoints. 64 of them ran from the reset input, which
                                   the SDC budgets at 875 ps, through nets of up to 66 loads that
@@ -100,60 +100,51 @@ No. Item                          Reason and state
                                   ps). The scheduler queues' entry fields (dependency flags, bank,
                                   row, column, tag, burst count and age), which only a valid
                                   entry's readers see, no longer take the reset, so some 16,600
-                                  flops per channel leave the reset net, and the second pick stage
-                                  registers every pairwise compare of its candidates' ages a cycle
-                                  ahead. On this RTL the one-channel build misses by 209.8 ps over
-                                  634 endpoints (``make synth``, one_channel build, 1,146,547
-                                  cells). Every one of them starts at the refresh manager's offer
-                                  kind register, and the worst runs 56 cells deep through the
-                                  arbiter's grant into its self-refresh legality. Others end in the
-                                  refresh ledger, the read capture's in-flight memory and the
-                                  scheduler. The cause has not been found. The RTL of that cone is
-                                  no deeper than before, so the next step is a synthesis of the
-                                  channel on the earlier RTL, to tell whether the changes moved
-                                  synthesis onto this path. The shipped build has not been
-                                  synthesized on this RTL.
+                                  flops per channel leave the reset net. The shipped build has not
+                                  been synthesized on this RTL, and the row-age path has had no
+                                  fix. Registering the second pick stage's age compares a cycle
+                                  ahead was tried and withdrawn: with it the one-channel build
+                                  missed by 209.8 ps over 634 endpoints (``make synth``), every one
+                                  from the refresh manager's offer kind register through the
+                                  arbiter's grant, and the channel block by 92.2 ps on the same
+                                  start point.
 6   Engine area                   The shipped build synthesizes to about 2.0 million cells and the
                                   one-channel build to about 1.14 million. The pooling accumulators
                                   and their drain buffer hold about 112,000 bits in flops, and each
                                   channel's scheduler takes about 220,000 cells.
-7   Layout of blocks not on the   ``make pnr`` lays out the one-channel build in 18 blocks. Thirteen
-    RTL that ships                pass on the RTL that ships: every net routed, no DRC fault, setup
-                                  and hold met at WC and BC, and the routed netlist proved equal to
-                                  the RTL. The scheduler (sched) and arbiter (cmdarb) blocks passed
-                                  on the RTL before the pick stage's age compares moved a cycle
-                                  ahead and the arbiter's init refresh hold became a tree of
-                                  maxima, and must be laid out again. The accumulator stage
-                                  (pool_acc, 479,336 cells) passes with 30 ps of setup margin in
-                                  its timing repair, after its first layout missed WC setup by 1.5
-                                  ps. The pooling unit around its stages (pool, 3,872 cells of its
-                                  own logic) stops in the power-grid step of its floorplan, because
-                                  the stages route up to M7 and their abstract views block M6 over
-                                  each stage, so the parent's straps cannot reach the stages' M5
-                                  power pins. The stages must be laid out again with their routing
-                                  capped at M5, and the accumulator probably at a lower
-                                  utilization. The parent's synthesis had missed by up to 142.9 ps
-                                  on 16 paths from its release inputs into the input stage that
-                                  hold no logic of the parent. The 875 ps input budget of the port
-                                  and the input stage's own path from those pins to its registers
-                                  (about 1,500 ps in the stage's timing model) exceeded the clock.
-                                  The releases are now registered in a skid buffer ahead of the
-                                  input stage, and the parent meets the clock with 444.7 ps to spare
-                                  before layout (synthesis step of ``make pnr PNR_BLOCKS=pool``,
-                                  against the stages' abstract views of their earlier layouts). The
-                                  channel block synthesized to 59,052 cells with a worst slack of
-                                  -47.6 ps before layout, from a write queue's column age into the
-                                  refresh ledger's owed counts. With the age compares moved ahead
-                                  that path is gone, but the block now synthesizes to 59,963 cells
-                                  with -92.2 ps over 39 endpoints (synthesis step of ``make pnr
-                                  PNR_BLOCKS=channel``), from the refresh manager's offer kind
-                                  register through the arbiter's refresh grant into the ledger's
-                                  owed counts and lag flag. Two nets of that path, with 29 and 40
-                                  loads, are unbuffered in the block's timing before layout and
-                                  take about 350 ps of it. The channel has not been laid out on
-                                  this RTL. The host block was not laid out in this run. The top
-                                  level has no logic of its own at one channel (one AND gate of the
-                                  init flags), so it has no block.
+7   Layout of blocks not on the   ``make pnr`` lays out the one-channel build in 18 blocks.
+    RTL that ships                Thirteen pass on the RTL that ships: every net routed, no DRC
+                                  fault, setup and hold met at WC and BC, and the routed netlist
+                                  proved equal to the RTL. The scheduler (sched) and arbiter
+                                  (cmdarb) blocks passed on the RTL before the queue entries'
+                                  fields lost their reset and the arbiter's init refresh hold
+                                  became a tree of maxima, and must be laid out again. The
+                                  accumulator stage (pool_acc, 479,336 cells) passes with 30 ps of
+                                  setup margin in its timing repair, after its first layout missed
+                                  WC setup by 1.5 ps. The pooling unit around its stages (pool,
+                                  3,872 cells of its own logic) stops in the power-grid step of its
+                                  floorplan, because the stages route up to M7 and their abstract
+                                  views block M6 over each stage, so the parent's straps cannot
+                                  reach the stages' M5 power pins. The stages must be laid out
+                                  again with their routing capped at M5, and the accumulator
+                                  probably at a lower utilization. The parent's synthesis had
+                                  missed by up to 142.9 ps on 16 paths from its release inputs into
+                                  the input stage that hold no logic of the parent. The 875 ps
+                                  input budget of the port and the input stage's own path from
+                                  those pins to its registers (about 1,500 ps in the stage's timing
+                                  model) exceeded the clock. The releases are now registered in a
+                                  skid buffer ahead of the input stage, and the parent meets the
+                                  clock with 444.7 ps to spare before layout (synthesis step of
+                                  ``make pnr PNR_BLOCKS=pool``, against the stages' abstract views
+                                  of their earlier layouts). The channel block synthesized to
+                                  59,052 cells with a worst slack of -47.6 ps before layout, from a
+                                  write queue's column age into the refresh ledger's owed counts.
+                                  It now synthesizes to 61,024 cells with 64.8 ps to spare and no
+                                  failing endpoint (synthesis step of ``make pnr
+                                  PNR_BLOCKS=channel``), and has not been laid out on this RTL. The
+                                  host block was not laid out in this run. The top level has no
+                                  logic of its own at one channel (one AND gate of the init flags),
+                                  so it has no block.
 8   Coverage not in CI            ``make coverage`` is kept out of CI because the whole coverage
                                   list has not finished through it. In the last run, on a machine
                                   loaded to 35 to 48 on eight cores, 24 of 91 tests passed and the
