@@ -100,9 +100,11 @@ No. Item                          Reason and state
                                   ps). The scheduler queues' entry fields (dependency flags, bank,
                                   row, column, tag, burst count and age), which only a valid
                                   entry's readers see, no longer take the reset, so some 16,600
-                                  flops per channel leave the reset net. The shipped build has not
-                                  been synthesized on this RTL, and the row-age path has had no
-                                  fix. Registering the second pick stage's age compares a cycle
+                                  flops per channel leave the reset net. On this RTL the
+                                  one-channel build meets the clock with 51.8 ps to spare and no
+                                  failing endpoint (``make synth``, one_channel build, 1,145,034
+                                  cells). The shipped build has not been synthesized on this RTL,
+                                  and the row-age path has had no fix. Registering the second pick stage's age compares a cycle
                                   ahead was tried and withdrawn: with it the one-channel build
                                   missed by 209.8 ps over 634 endpoints (``make synth``), every one
                                   from the refresh manager's offer kind register through the
