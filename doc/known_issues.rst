@@ -89,7 +89,7 @@ The items below are missed targets and steps that do not pass.
 No. Item                          Reason and state
 === ============================= =================================================================
 5   400 MHz not met before        ``make synth`` builds against a clock 300 ps shorter than the
-    layout, shipped build         specification's and reports against the 2,500 ps clock of the
+    layout                        specification's and reports against the 2,500 ps clock of the
                                   SDC. On the RTL before the changes below, the one-channel build
                                   met it with 69.0 ps to spare and the shipped build missed by 12.7
                                   ps over 65 endpoints. 64 of them ran from the reset input, which
@@ -102,8 +102,17 @@ No. Item                          Reason and state
                                   entry's readers see, no longer take the reset, so some 16,600
                                   flops per channel leave the reset net, and the second pick stage
                                   registers every pairwise compare of its candidates' ages a cycle
-                                  ahead. ``make synth`` has not been run on this RTL, so neither
-                                  build has a figure for it yet.
+                                  ahead. On this RTL the one-channel build misses by 209.8 ps over
+                                  634 endpoints (``make synth``, one_channel build, 1,146,547
+                                  cells). Every one of them starts at the refresh manager's offer
+                                  kind register, and the worst runs 56 cells deep through the
+                                  arbiter's grant into its self-refresh legality. Others end in the
+                                  refresh ledger, the read capture's in-flight memory and the
+                                  scheduler. The cause has not been found. The RTL of that cone is
+                                  no deeper than before, so the next step is a synthesis of the
+                                  channel on the earlier RTL, to tell whether the changes moved
+                                  synthesis onto this path. The shipped build has not been
+                                  synthesized on this RTL.
 6   Engine area                   The shipped build synthesizes to about 2.0 million cells and the
                                   one-channel build to about 1.14 million. The pooling accumulators
                                   and their drain buffer hold about 112,000 bits in flops, and each
