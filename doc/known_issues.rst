@@ -89,22 +89,30 @@ The items below are missed targets and steps that do not pass.
 No. Item                          Reason and state
 === ============================= =================================================================
 5   400 MHz not met before        ``make synth`` builds against a clock 300 ps shorter than the
-    layout, shipped build         specification's and reports against the 2,500 ps clock of the
-                                  SDC. The one-channel build meets it with 69.0 ps to spare, and
-                                  its worst path runs in the reorder buffer, from the window's head
-                                  register into the lane memory. The shipped build misses by 12.7
-                                  ps over 65 endpoints. 64 of them run from the reset input, which
+    layout                        specification's and reports against the 2,500 ps clock of the
+                                  SDC. On the RTL before the changes below, the one-channel build
+                                  met it with 69.0 ps to spare and the shipped build missed by 12.7
+                                  ps over 65 endpoints. 64 of them ran from the reset input, which
                                   the SDC budgets at 875 ps, through nets of up to 66 loads that
                                   synthesis leaves unbuffered, into the read dependency flags of
-                                  one write queue entry of channel 2. The other runs from a write
-                                  queue's row offer age into the arbiter's self-refresh legality
-                                  (-10.6 ps). Neither path has had a fix attempt. The refresh
-                                  manager sends its command, kind, forced flag and paid banks from
-                                  registers formed a cycle ahead, and each queue entry keeps a
-                                  one-hot copy of its bank for the per-bank summaries, which closed
-                                  the one-channel paths into the ledger's owed counts (-38.4 ps
-                                  before) and the arbiter's all-bank and self-refresh legality
-                                  (-35.1 ps before).
+                                  one write queue entry of channel 2. The other ran from a write
+                                  queue's row age into the arbiter's self-refresh legality (-10.6
+                                  ps). The scheduler queues' entry fields (dependency flags, bank,
+                                  row, column, tag, burst count and age), which only a valid
+                                  entry's readers see, no longer take the reset, so some 16,600
+                                  flops per channel leave the reset net, and the second pick stage
+                                  registers every pairwise compare of its candidates' ages a cycle
+                                  ahead. On this RTL the one-channel build misses by 209.8 ps over
+                                  634 endpoints (``make synth``, one_channel build, 1,146,547
+                                  cells). Every one of them starts at the refresh manager's offer
+                                  kind register, and the worst runs 56 cells deep through the
+                                  arbiter's grant into its self-refresh legality. Others end in the
+                                  refresh ledger, the read capture's in-flight memory and the
+                                  scheduler. The cause has not been found. The RTL of that cone is
+                                  no deeper than before, so the next step is a synthesis of the
+                                  channel on the earlier RTL, to tell whether the changes moved
+                                  synthesis onto this path. The shipped build has not been
+                                  synthesized on this RTL.
 6   Engine area                   The shipped build synthesizes to about 2.0 million cells and the
                                   one-channel build to about 1.14 million. The pooling accumulators
                                   and their drain buffer hold about 112,000 bits in flops, and each
@@ -116,7 +124,9 @@ No. Item                          Reason and state
                                   with routing up to M7 their abstract views blocked M6 over each
                                   stage and the parent's straps could not reach the stages' M5
                                   power pins, and the parent's power grid stopped. The input,
-                                  preparation and output stages pass with that limit. The
+                                  preparation and output stages pass with that limit. The channel
+                                  block, whose synthesis misses by 92.2 ps before layout with ideal
+                                  clocks and unbuffered nets, meets both corners after layout. The
                                   accumulator stage (pool_acc, 479,336 cells) is placed at 35%
                                   utilization and 0.50 density, because its layout up to M7 put
                                   over a quarter of its routing demand on M6 and M7. Its run was
@@ -130,7 +140,9 @@ No. Item                          Reason and state
                                   logic before this change) was neither synthesized nor laid out.
                                   Its 16 release paths, which missed by up to 142.9 ps in its
                                   synthesis with ideal clocks, are now registered ahead of the
-                                  input stage, and that change has not been timed. The
+                                  input stage, and its synthesis against the stages' earlier
+                                  abstract views meets the clock with 444.7 ps to spare (synthesis
+                                  step of ``make pnr PNR_BLOCKS=pool``). The
                                   accumulator's earlier layout up to M7 passed with 23.1 ps of WC
                                   setup slack in 3,354 s. The top level has no logic of its own at
                                   one channel (one AND gate of the init flags), so it has no block.
