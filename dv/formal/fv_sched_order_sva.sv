@@ -61,11 +61,17 @@ module fv_sched_order_sva
       for (int j = 0; j < DEPTH; j++) begin
         if (i != j) begin
           order_bad |= o_elder[i][j] == o_elder[j][i];
-          for (int k = 0; k < DEPTH; k++) begin
-            if (TRIPLES && k != i && k != j) begin
-              order_bad |= o_elder[i][j] && o_elder[j][k] && !o_elder[i][k];
+
+          // Transitivity only at small depths, and no loop at all past them,
+          // because an empty loop over 64 entries took a third of a run
+          if (TRIPLES) begin
+            for (int k = 0; k < DEPTH; k++) begin
+              if (k != i && k != j) begin
+                order_bad |= o_elder[i][j] && o_elder[j][k] && !o_elder[i][k];
+              end
             end
           end
+
           if (live_r && pushed_r && IDX_W'(i) == pushed_idx_r) begin
             push_bad |= !o_elder[i][j];
           end
