@@ -51,9 +51,8 @@ No. Test or proof                 Reason and state
                                   not traced back to reset. Every piece runs as a concurrent
                                   assertion in make test, the causes per phase only in
                                   top_fallback_age_cause. fv_sched_cause-bmc needs about 75 s of
-                                  solver time. It passed in 159 s at a load average of 30, but at
-                                  45 to 80 it took 279 and 315 s and timed out twice at its 300 s
-                                  limit.
+                                  solver time. It took up to 570 s of wall time at a load average
+                                  of 45 to 80, so its limit is 900 s.
 === ============================= =================================================================
 
 1.2 Targets and sign-off steps
@@ -64,96 +63,97 @@ The items below are missed targets and steps that do not pass.
 === ============================= =================================================================
 No. Item                          Reason and state
 === ============================= =================================================================
-5   400 MHz not met before        ``make synth`` builds against a clock 300 ps shorter than the
-    layout                        specification's and reports against the 2,500 ps clock of the
-                                  SDC. On the RTL before the change below, the one-channel build
-                                  met it with 69.0 ps to spare and the shipped build missed by 12.7
-                                  ps over 65 endpoints. 64 of them ran from the reset input, which
-                                  the SDC budgets at 875 ps, through nets of up to 66 loads that
-                                  synthesis leaves unbuffered, into the read dependency flags of
-                                  one write queue entry of channel 2. The other ran from a write
-                                  queue's row age into the arbiter's self-refresh legality (-10.6
-                                  ps). The scheduler queues' entry fields (dependency flags, bank,
-                                  row, column, tag, burst count and age), which only a valid
-                                  entry's readers see, no longer take the reset, so some 16,600
-                                  flops per channel leave the reset net. On this RTL the
-                                  one-channel build meets the clock with 51.8 ps to spare and no
-                                  failing endpoint (``make synth``, one_channel build, 1,145,034
-                                  cells). The shipped build has not been synthesized on this RTL,
-                                  and the row-age path has had no fix. Registering the second pick stage's age compares a cycle
-                                  ahead was tried and withdrawn: with it the one-channel build
-                                  missed by 209.8 ps over 634 endpoints (``make synth``), every one
-                                  from the refresh manager's offer kind register through the
-                                  arbiter's grant, and the channel block by 92.2 ps on the same
-                                  start point.
-6   Engine area                   The shipped build synthesizes to about 2.0 million cells and the
-                                  one-channel build to about 1.14 million. The pooling accumulators
+3   400 MHz not met before        ``make synth`` builds against a clock 300 ps shorter than the
+    layout, shipped build         specification's and reports against the 2,500 ps clock of the
+                                  SDC. On earlier RTL the shipped build missed by 12.7 ps over 65
+                                  endpoints. 64 of them ran from the reset input, which the SDC
+                                  budgets at 875 ps, through nets of up to 66 loads that synthesis
+                                  leaves unbuffered, into the read dependency flags of one write
+                                  queue entry of channel 2, and one ran from a write queue's row
+                                  age into the arbiter's self-refresh legality (-10.6 ps). The
+                                  queue entries' data fields (dependency flags, bank, row, column,
+                                  tag, burst count and age), which only a valid entry's readers
+                                  see, no longer take the reset, so some 16,600 flops per channel
+                                  leave the reset net. On the RTL that ships the shipped build
+                                  misses by 122.3 ps over 153 endpoints (``make synth``, 2,021,902
+                                  cells), every one from the refresh manager's all-bank or offer
+                                  kind register through the arbiter's grant into the manager's
+                                  open-bank state, the arbiter's legality timers and the ledger's
+                                  owed counts. A trial synthesis of the same RTL with the round-
+                                  robin catch-up taken out of the manager missed by 85.9 ps over 52
+                                  endpoints on the same start points, so the catch-up adds about 36
+                                  ps. Which of the release's other changes (the queue reset, the
+                                  boost of the aged read's bank group, the arbiter's init hold)
+                                  lengthened these paths from the earlier figure was not separated.
+                                  For the row-age path the second pick stage's age compares were
+                                  registered a cycle ahead, and the change was withdrawn, because
+                                  the one-channel build then missed by 209.8 ps over 634 endpoints
+                                  and the channel block by 92.2 ps, every path from the refresh
+                                  manager's offer kind register through the arbiter's grant. On the
+                                  RTL that ships the one-channel build meets the clock with 68.4 ps
+                                  to spare and no failing endpoint (``make synth``, 1,150,804
+                                  cells). That was the second attempt at the shipped build's paths,
+                                  and the miss stands.
+4   Engine area                   The shipped build synthesizes to about 2.0 million cells and the
+                                  one-channel build to about 1.15 million. The pooling accumulators
                                   and their drain buffer hold about 112,000 bits in flops, and each
                                   channel's scheduler takes about 220,000 cells.
-7   Layout of blocks not on the   ``make pnr`` lays out the one-channel build in 18 blocks.
-    RTL that ships                Thirteen pass on the RTL that ships: every net routed, no DRC
-                                  fault, setup and hold met at WC and BC, and the routed netlist
-                                  proved equal to the RTL. The scheduler (sched) and arbiter
-                                  (cmdarb) blocks passed on the RTL before the queue entries'
-                                  fields lost their reset and the arbiter's init refresh hold
-                                  became a tree of maxima, and must be laid out again. The
-                                  accumulator stage (pool_acc, 479,336 cells) passes with 30 ps of
-                                  setup margin in its timing repair, after its first layout missed
-                                  WC setup by 1.5 ps. The pooling unit around its stages (pool,
-                                  3,872 cells of its own logic) stops in the power-grid step of its
-                                  floorplan, because the stages route up to M7 and their abstract
-                                  views block M6 over each stage, so the parent's straps cannot
-                                  reach the stages' M5 power pins. The stages must be laid out
-                                  again with their routing capped at M5, and the accumulator
-                                  probably at a lower utilization. The parent's synthesis had
-                                  missed by up to 142.9 ps on 16 paths from its release inputs into
-                                  the input stage that hold no logic of the parent. The 875 ps
-                                  input budget of the port and the input stage's own path from
-                                  those pins to its registers (about 1,500 ps in the stage's timing
-                                  model) exceeded the clock. The releases are now registered in a
-                                  skid buffer ahead of the input stage, and the parent meets the
-                                  clock with 444.7 ps to spare before layout (synthesis step of
-                                  ``make pnr PNR_BLOCKS=pool``, against the stages' abstract views
-                                  of their earlier layouts). The channel block synthesized to
-                                  59,052 cells with a worst slack of -47.6 ps before layout, from a
-                                  write queue's column age into the refresh ledger's owed counts.
-                                  It now synthesizes to 61,024 cells with 64.8 ps to spare and no
-                                  failing endpoint (synthesis step of ``make pnr
-                                  PNR_BLOCKS=channel``), and has not been laid out on this RTL. The
-                                  host block was not laid out in this run. The top level has no
-                                  logic of its own at one channel (one AND gate of the init flags),
-                                  so it has no block.
-8   Coverage not in CI            ``make coverage`` is kept out of CI because the whole coverage
-                                  list has not finished through it. In the last run, on a machine
-                                  loaded to 35 to 48 on eight cores, 24 of 91 tests passed and the
-                                  others were stopped or not run. Over those 24 tests 93.5% of
-                                  lines and 86.2% of branches were hit, and 13 of 28 cover points,
-                                  which are not suite figures (``dv/coverage/README.rst``). The
-                                  coverage builds now compile at -O1. top_sr_idle_owed_4ch had not
-                                  ended after 23 minutes of CPU under Verilator, where it once
-                                  passed in 399 s, and needs a run of its own. One scheduler
-                                  testbench fault that only Verilator showed (bit writes to a bank
-                                  mask) is fixed.
-8   CI time                       The last complete clean-clone run of the earlier settings passed
-                                  in 7,130 s, just inside the 7,200 s limit, bounded by the
-                                  four-channel performance runs in the simulator of ``make test``
-                                  (about 2,480 s each). The performance runs now run in one
-                                  Verilator build at -O1, made before the tests beside lint (142 s
-                                  in a clean-clone run), at 117 cycles per CPU second against 31 in
-                                  the simulator with its two-state random start, and in 0.9 GB
-                                  against 4 GB (perf_reads_per_bank, 1,884 s of CPU). The all-bank
-                                  and round-robin runs, which feed only information figures,
-                                  measure 40,000 cycles. Mutant rows are jobs of ``make test`` and
-                                  reuse its runs on the unchanged RTL. A forced rule for each
-                                  build's defines had kept a parallel make from starting the
-                                  performance runs until most other tests had started, and the
-                                  defines are now written while the makefiles are read. The whole
-                                  run with these settings is estimated at 70 to 80 minutes on eight
-                                  idle cores with coverage and has not been timed to its end, so
-                                  the 45-minute aim with coverage included and the half hour of the
-                                  requirements are not met. The performance runs are started first,
-                                  so the other tests of the simulator share only the remaining job
-                                  slots while they run.
+5   Layout of four blocks         ``make pnr`` lays out the one-channel build in 18 blocks, and 14
+                                  pass on the RTL that ships: every net routed, no DRC fault, setup
+                                  and hold met at WC and BC, and the routed netlist proved equal to
+                                  the RTL (README, section 4). The scheduler (sched) and the
+                                  channel route and meet setup and hold at both corners, but their
+                                  equivalence runs end with no answer (exit 2), because the queue
+                                  entries' data fields no longer take the reset and the blocks name
+                                  no reset for the comparison. A trial with the reset named still
+                                  ended with no answer after 1,411 s, with some registers unset
+                                  after reset. The pooling stages now route at M5 and below, so
+                                  that the pooling unit's M6 straps can pass over them, and
+                                  pool_prep, pool_in and pool_out pass with that limit. The
+                                  accumulator stage (pool_acc, about 479,000 cells) was set to 35%
+                                  utilization and 0.50 placement density and was stopped in its
+                                  timing repair after clock tree synthesis, at +4.6 ps of WC setup
+                                  slack against its repair margin of 30 ps, because its layout
+                                  takes about an hour on an idle machine and ran at two to two and
+                                  a half times that under load. The pooling unit around its stages
+                                  (pool) has no view of that stage and was not laid out. Its
+                                  synthesis against the stages' earlier views meets the clock with
+                                  444.7 ps to spare (synthesis step of ``make pnr
+                                  PNR_BLOCKS=pool``), because the releases are now registered ahead
+                                  of the input stage. It had missed by 142.9 ps, since the 875 ps
+                                  input budget of the port and the input stage's own 1,500 ps from
+                                  its pins to its registers exceeded the clock. This was the second
+                                  attempt at the pooling unit's layout, and the miss stands.
+6   Coverage not in CI            ``make coverage`` is kept out of CI because the whole list has
+                                  not run through it. In the last run, on a machine loaded to 25 to
+                                  85 on eight cores, 35 of 92 tests passed under Verilator and none
+                                  failed. The four-channel build and four other top-level builds
+                                  were not finished, so 57 tests did not run. Over the 35 tests
+                                  96.9% of lines, 91.7% of branches and 25 of 28 cover points were
+                                  hit, which are not suite figures (``dv/coverage/README.rst``).
+                                  The cover points missed there (idle self-refresh entry with
+                                  refreshes owed, reset with rows in flight on every channel,
+                                  round-robin refresh) belong to four-channel tests. The list is
+                                  estimated at 3.5 to 4.5 hours of CPU, more than half of it in its
+                                  21 builds, so it does not fit a 45-minute CI beside ``make
+                                  test``. With ``-j``, make can give every job slot to builds that
+                                  wait for a build slot, so no run starts until a build ends. A
+                                  testbench fault that only Verilator showed, an error exit after
+                                  ``$finish``, is fixed.
+7   CI time                       A clean-clone run of ``.ci/run`` on eight cores took 4,415 s with
+                                  synthesis and layout runs of two threads beside it (README,
+                                  section 3), against 7,130 s for the last complete run before this
+                                  release. The tests and mutant rows took 4,246 s at eight jobs,
+                                  bounded by top_refresh_ratio (2,206 s in the simulator of ``make
+                                  test``) and the gated performance runs (1,404 to 1,902 s each in
+                                  Verilator). The performance build's inner loops over queue
+                                  entries are unrolled, which halved the CPU time of a gated run
+                                  (1,162 s against 2,210 s, 189 cycles per CPU second), and the
+                                  tests now start in the order of their last times. The
+                                  requirements' half hour and the 45 minutes aimed at with coverage
+                                  in CI are not met after several attempts, and coverage is not in
+                                  CI (item 6). The longest runs are single simulations of 200,000
+                                  cycles or more, so more cores do not shorten them.
 === ============================= =================================================================
 
 1.3 Limits and weaknesses
@@ -164,43 +164,43 @@ The items below are limits of the design or of its verification.
 === ============================= =================================================================
 No. Item                          Reason and state
 === ============================= =================================================================
-9   Power states need room in     Self-refresh and power-down are not entered when the postpone
+8   Power states need room in     Self-refresh and power-down are not entered when the postpone
     the ledger                    and pull-in limits add up to less than two, because no bank can
                                   reach the postpone limit minus two. In per-bank modes a
                                   self-refresh request also needs three, because a bank that is
                                   behind its staggered accrual counts one more at entry.
-10  Utilization with row updates  With 30% row-update writes and per-bank refresh the four channels
-                                  reach 70.9% to 72.0% of peak, with 1.4 to 1.7 read-write
+9   Utilization with row updates  With 30% row-update writes and per-bank refresh the four channels
+                                  reach 68.2% to 71.1% of peak, with 1.4 to 1.9 read-write
                                   turnarounds per watermark drain (``make test``,
-                                  perf_ratio_updates). All-bank and round-robin refresh reach 62.3%
-                                  to 66.8% and 64.8% to 69.0% over 40,000 cycles (perf_updates_*).
+                                  perf_ratio_updates). All-bank and round-robin refresh reach 63.4%
+                                  to 66.4% and 66.5% to 69.6% over 40,000 cycles (perf_updates_*).
                                   No target covers this traffic.
-11  Pooling capacity not          Two rows per cycle at D up to 128 and 0.5 at D = 512 are the
+10  Pooling capacity not          Two rows per cycle at D up to 128 and 0.5 at D = 512 are the
     observable at the port        pool's capacity. Four release lanes carry only 1.33 and 0.44
                                   rows per cycle of such rows, so pool_rate checks the port limit
                                   at those sizes.
-12  Fetcher rate on tiny bags     The token generator starts at most one bag per cycle, so bags of
+11  Fetcher rate on tiny bags     The token generator starts at most one bag per cycle, so bags of
                                   zero or one index run at one token per cycle.
-13  One piece per channel per     The address map enqueues one piece per channel per cycle, so the
+12  One piece per channel per     The address map enqueues one piece per channel per cycle, so the
     cycle                         one-channel build splits about 1.1 rows per cycle.
-14  Murphi pick model cut down    The pick model forces bank 0 only and sends writes to row 1 of
+13  Murphi pick model cut down    The pick model forces bank 0 only and sends writes to row 1 of
                                   bank 0 only, to stay within five minutes. It therefore never
                                   holds writes to two rows of one bank, and a drain that closes a
                                   row between its own writes is not model-checked. It found no
                                   error in 341,772 states in 52 s on a loaded machine, and every
                                   counterexample switch still gives its counterexample (``make
                                   model``).
-15  Test stimulus gaps            The read queues' fill before reset is inferred from the device's
+14  Test stimulus gaps            The read queues' fill before reset is inferred from the device's
                                   owed reads. A histogram bin's saturation needs 2^32 pieces and is
                                   not reached, so the largest-owed counter's saturation stands in
                                   for it (top_owed_max_4ch). review_t1_srx_bank15 reaches review
                                   case T1 only when an SRE lands in a window of 83 tCK, so it
                                   aims up to ten requests by the entry times seen so far. In
                                   ``make test`` the second request landed there.
-16  slang pedantic warnings       Lint runs slang at its default warnings with every warning an
+15  slang pedantic warnings       Lint runs slang at its default warnings with every warning an
                                   error. Its extra warning groups report about 350 findings that
                                   have not been reviewed.
-17  Refresh proofs' environment   The refresh proofs hold for two banks, a tREFI of 64 and ready
+16  Refresh proofs' environment   The refresh proofs hold for two banks, a tREFI of 64 and ready
                                   bits low for at most 3 cycles. Other timing values and bank
                                   counts are covered by simulation only, and the device's own
                                   refresh-debt check is not modelled in the proofs. The force and
@@ -214,7 +214,7 @@ No. Item                          Reason and state
                                   top_refresh_tight), and that the scheduler leaves such a cycle.
                                   The proofs start refresh and end the init sequence together, so
                                   refresh in the init waits is checked by top_init_wait_4ch alone.
-18  Progress bound limits         The wait bound of section 7.2 counts the fallback REFABs of
+17  Progress bound limits         The wait bound of section 7.2 counts the fallback REFABs of
                                   per-bank mode apart, by an argument that holds while a bank
                                   accrues fewer than P + Q times within the bound. The reset
                                   settings meet it, and the term is reasoned, not proved. The
@@ -229,7 +229,7 @@ No. Item                          Reason and state
                                   bound with every refresh costed as a REFAB, 25 reads were past the
                                   age cap across one of 24 fallbacks and the longest wait of any
                                   read was 528 cycles.
-19  Per-bank settings below the   With a postpone limit plus pull-in limit at or below
+18  Per-bank settings below the   With a postpone limit plus pull-in limit at or below
     supported range               floor(B / (tREFI / 2)) + 1 of section 7.2 (five with the reset
                                   timing table), per-bank fallbacks can follow each other with no
                                   room for an activate. With postpone 1, pull-in 0 and a fallback
@@ -237,18 +237,23 @@ No. Item                          Reason and state
                                   holds the channel for 140 cycles, so no ACT issues (design review
                                   case U4). Section 7.4 states the supported range, and the engine
                                   does not refuse other settings. No test runs below the range.
-20  Power-state term of the wait  Section 7.2 adds the self-refresh and power-down exit terms
+19  Power-state term of the wait  Section 7.2 adds the self-refresh and power-down exit terms
     bound                         outside the expression for B, but the ledger keeps accruing in
                                   those counted cycles, so n and f can each rise by one. With two
                                   self-refresh stays in per-bank mode the stated bound is 7,947
                                   cycles where the terms solved together give 8,173 (design review
                                   case U5). The scheduler checker applies the stated, smaller
                                   figure, and no test has exceeded it.
-21  Drain held by the oldest read A watermark drain whose writes all fall in the bank of the
+20  Drain held by the oldest read A watermark drain whose writes all fall in the bank of the
                                   channel's oldest read, when that read misses, can stay on for
                                   the whole drain hold of 512 cycles before its first WR, as the
                                   rules of section 7.2 allow. It is slow but bounded.
-22  Simulator restarts under      Under memory pressure the simulator of ``make test`` can restart
+21  Simulator restarts under      Under memory pressure the simulator of ``make test`` can restart
     memory pressure               a run after an internal fault and print that the output before
                                   the restart is not to be trusted. The runs seen ended normally.
+22  Round-robin fallback          Section 7.4 says that round-robin mode never falls back, but a
+                                  reading of the refresh manager shows that in that mode a fallback
+                                  to PREAB and REFAB can still follow when more banks are forced at
+                                  once than the fallback threshold. No test has shown it, and the
+                                  rule or the manager is to be corrected.
 === ============================= =================================================================
