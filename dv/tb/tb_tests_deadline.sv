@@ -1,5 +1,5 @@
 // ============================================================================
-// tb_tests_deadline.sv : refresh deadline and wait bound tests
+// tb_tests_deadline.sv : refresh deadline, wait bound and forced refresh tests
 // ============================================================================
 
 // ==========================================================================
@@ -330,4 +330,297 @@ task automatic test_fallback_age();
   if (worst > bound + 1)
     fail($sformatf("%s: a read waited %0d cycles, B is %0d", name, worst - 1, bound));
   compare_refresh_counters();
+endtask
+
+// ==========================================================================
+// Forced refresh in round-robin mode
+// ==========================================================================
+// Channel 0's ledger is kept here from the rules of the refresh section.
+// Bank k accrues k * tREFI / NUM_BANKS into every tREFI counted from the
+// last MRW of the init sequence, so bank 0 first accrues at that MRW. A
+// REFPB pays its bank and a REFAB every bank, and the owed count stays
+// between minus the pull-in limit and the postpone limit. A bank at the
+// postpone limit is forced. The MRW and every refresh are taken at the PHY,
+// a cycle after their grants, so the ledger runs one cycle behind the
+// engine's.
+//
+// A state with more banks forced than the fallback threshold counts once it
+// has held for LEDGER_SETTLE cycles, because an accrual can fall in either
+// of the two device clocks of an engine cycle. A REFPB up to
+// LEDGER_EARLY_TCK ahead of its bank's accrual is taken as paying it, for
+// the same reason.
+localparam int unsigned LEDGER_SETTLE = 2;
+localparam int unsigned LEDGER_EARLY_TCK = 4;
+
+typedef struct {
+  longint unsigned cycle;
+  cmd_e            cmd;
+  int              bank;
+  int              forced;
+  int              owed[MAX_BANKS];
+} ledger_event_t;
+
+bit              ledger_on;
+bit              ledger_armed;
+int unsigned     ledger_postpone;
+int unsigned     ledger_pullin;
+int unsigned     ledger_threshold;
+int              ledger_owed          [MAX_BANKS];
+int              ledger_most_owed     [MAX_BANKS];
+longint          ledger_next          [MAX_BANKS];
+int unsigned     ledger_run;
+int unsigned     ledger_pair_run;
+int unsigned     ledger_states;
+int unsigned     ledger_pair_states;
+int              ledger_most;
+longint unsigned ledger_forced_cycles;
+longint unsigned ledger_refpb;
+ledger_event_t   ledger_events        [        $];
+
+function automatic void ledger_clear(int unsigned postpone, int unsigned pullin,
+                                     int unsigned threshold);
+  ledger_armed         = 1'b0;
+  ledger_postpone      = postpone;
+  ledger_pullin        = pullin;
+  ledger_threshold     = threshold;
+  ledger_run           = 0;
+  ledger_pair_run      = 0;
+  ledger_states        = 0;
+  ledger_pair_states   = 0;
+  ledger_most          = 0;
+  ledger_forced_cycles = 0;
+  ledger_refpb         = 0;
+  ledger_events.delete();
+  foreach (ledger_most_owed[b]) ledger_most_owed[b] = 0;
+endfunction
+
+function automatic int ledger_forced();
+  int count;
+  count = 0;
+  for (int b = 0; b < NUM_BANKS; b++) if (ledger_owed[b] >= int'(ledger_postpone)) count++;
+  return count;
+endfunction
+
+function automatic void ledger_raise(int bank);
+  if (ledger_owed[bank] < int'(ledger_postpone)) ledger_owed[bank]++;
+  if (ledger_owed[bank] > ledger_most_owed[bank]) ledger_most_owed[bank] = ledger_owed[bank];
+  ledger_next[bank] += longint'(timing_now[T_REFI]);
+endfunction
+
+function automatic void ledger_pay(int bank);
+  if (ledger_owed[bank] > -int'(ledger_pullin)) ledger_owed[bank]--;
+endfunction
+
+function automatic void ledger_log(cmd_e code, int bank, int early);
+  ledger_event_t e;
+  e.cycle  = cycle;
+  e.cmd    = code;
+  e.bank   = bank;
+  e.forced = (early != 0) ? -1 : ledger_forced();
+  for (int b = 0; b < MAX_BANKS; b++) e.owed[b] = (b < NUM_BANKS) ? ledger_owed[b] : 0;
+  ledger_events.push_back(e);
+endfunction
+
+// One command at the PHY, at device clock now
+function automatic void ledger_command(phy_cmd_t command, longint now);
+  int bank;
+  bank = int'(command.bg) * (NUM_BANKS / 4) + int'(command.ba) % (NUM_BANKS / 4);
+  if (command.cmd == CMD_MRW) begin
+    ledger_armed = 1'b1;
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      ledger_owed[b] = 0;
+      ledger_next[b] = now + longint'(b) * longint'(timing_now[T_REFI]) / NUM_BANKS;
+    end
+    return;
+  end
+  if (!ledger_armed) return;
+  case (command.cmd)
+    CMD_REFPB: begin
+      if (ledger_owed[bank] <= 0 && ledger_next[bank] <= now + longint'(LEDGER_EARLY_TCK))
+        ledger_raise(bank);
+      if (ledger_owed[bank] <= 0) ledger_log(CMD_REFPB, bank, 1);
+      ledger_pay(bank);
+      ledger_refpb++;
+    end
+    CMD_REFAB: begin
+      ledger_log(CMD_REFAB, -1, 0);
+      for (int b = 0; b < NUM_BANKS; b++) ledger_pay(b);
+    end
+    CMD_PREAB, CMD_SRE, CMD_SRX: ledger_log(command.cmd, -1, 0);
+    default: ;
+  endcase
+endfunction
+
+always @(negedge clk) begin
+  if (!rst_n) begin
+    ledger_armed = 1'b0;
+  end else if (ledger_on) begin
+    int forced;
+    for (int slot = 0; slot < 2; slot++) begin
+      longint now;
+      now = 2 * longint'(g_chan[0].u_ddr.cycle) + slot;
+      if (ledger_armed) begin
+        for (int b = 0; b < NUM_BANKS; b++) while (ledger_next[b] <= now) ledger_raise(b);
+      end
+      if (device_cmd_valid[0][slot]) ledger_command(phy_cmd[0][slot], now);
+    end
+
+    // Forced states that hold
+    forced          = ledger_armed ? ledger_forced() : 0;
+    ledger_run      = (forced > int'(ledger_threshold)) ? ledger_run + 1 : 0;
+    ledger_pair_run = (forced > 1) ? ledger_pair_run + 1 : 0;
+    if (ledger_run == LEDGER_SETTLE) ledger_states++;
+    if (ledger_pair_run == LEDGER_SETTLE) ledger_pair_states++;
+    if (ledger_run >= LEDGER_SETTLE) begin
+      ledger_forced_cycles++;
+      if (forced > ledger_most) ledger_most = forced;
+    end
+  end
+end
+
+function automatic string ledger_text(ledger_event_t e);
+  string text;
+  text = "";
+  for (int b = 0; b < NUM_BANKS; b++) text = {text, $sformatf(" %0d", e.owed[b])};
+  return text;
+endfunction
+
+// ==========================================================================
+// Reads under a postpone limit of one
+// ==========================================================================
+// With a postpone limit of 1 every accrual forces its bank at once, so with
+// a fallback threshold of 0 every accrual is a state with more banks forced
+// than the threshold. Round-robin mode must still pay each by REFPB, with no
+// REFAB or PREAB. No self-refresh is requested and REF_IDLE is 0, so neither
+// the exit refresh nor the refreshes ahead of self-refresh can occur. Reads
+// of random rows keep banks open when they accrue, which holds the forced
+// state until the bank is closed. The shorter tREFI and the 9-burst records
+// of the second round-robin phase can bring the next bank's accrual ahead
+// of the REFPB of the last, so two banks are forced at once, which is
+// counted apart. The per-bank phase runs the first stimulus and must fall
+// back to PREAB and REFAB. Its pull-in limit of 5 keeps it within the
+// supported per-bank range.
+localparam int unsigned LEDGER_POSTPONE = 1;
+localparam int unsigned LEDGER_PULLIN = 5;
+localparam int unsigned LEDGER_THRESHOLD = 0;
+localparam int unsigned LEDGER_ROWS = 1 << 20;
+localparam int unsigned LEDGER_BAGS = 8;
+localparam int unsigned LEDGER_BAG_ROWS = 64;
+localparam int unsigned LEDGER_AHEAD = 2;
+localparam int unsigned LEDGER_INTERVALS = 4;
+localparam int unsigned LEDGER_SHORT_REFI = 1568;
+
+task automatic ledger_phase(ref_mode_e mode, int unsigned refi, int unsigned dim);
+  string            name;
+  table_info        t;
+  logic      [31:0] forced_count;
+  logic      [31:0] engine_most;
+  int               refab;
+  int               preab;
+  int               early;
+  int               reported;
+  int               lag_errors;
+  name = $sformatf("forced refresh, %s, tREFI %0d tCK, D %0d", mode.name(), refi, dim);
+  timing_set.delete();
+  if (refi != timing_reset[T_REFI]) timing_set[T_REFI] = refi;
+  ledger_clear(LEDGER_POSTPONE, LEDGER_PULLIN, LEDGER_THRESHOLD);
+  ledger_on = 1'b1;
+  start_phase(ref_ctrl_value(1'b1, mode, LEDGER_POSTPONE, LEDGER_PULLIN, LEDGER_THRESHOLD));
+  if (!ledger_armed)
+    fail($sformatf("%s: no MRW seen at the PHY, so the ledger never started", name));
+
+  // Reads over a whole number of intervals
+  perf_row_seen.delete();
+  t = new_table(0, 0, LEDGER_ROWS, dim);
+  program_table(t);
+  enable_engine();
+  jobs_posting = 1'b1;
+  fork
+    post_jobs_ahead(t, ROWS_NOT_UPDATED, LEDGER_BAGS, LEDGER_BAG_ROWS, LEDGER_AHEAD);
+  join_none
+  wait_cycles(LEDGER_INTERVALS * refi / 2);
+  jobs_posting = 1'b0;
+  wait_cycles(64);
+  wait_jobs(1_000_000);
+  wait_cycles(refi / 2);
+  ledger_on = 1'b0;
+
+  // Forced states of the ledger
+  chan_read(0, CNT_FORCED, forced_count);
+  $display(
+      "%s: %0d REFPB, %0d states with more than %0d banks forced, %0d with two or more, %0d forced at most, %0d cycles in all, %0d forced refreshes counted by the engine",
+      name, ledger_refpb, ledger_states, LEDGER_THRESHOLD, ledger_pair_states, ledger_most,
+      ledger_forced_cycles, forced_count);
+  if (ledger_states == 0)
+    fail($sformatf(
+         "%s: no state with more than %0d banks forced, so the case was not reached",
+         name,
+         LEDGER_THRESHOLD
+         ));
+
+  // Largest owed count of every bank against the engine's
+  for (int b = 0; b < NUM_BANKS; b++) begin
+    chan_read(0, CNT_MAX_LAG + 4 * b, engine_most);
+    if (int'(engine_most) != ledger_most_owed[b])
+      fail($sformatf(
+           "%s: bank %0d owed %0d at most by the engine's count, %0d by the ledger",
+           name,
+           b,
+           engine_most,
+           ledger_most_owed[b]
+           ));
+  end
+
+  // Commands other than REFPB, and REFPBs ahead of their accrual
+  refab    = 0;
+  preab    = 0;
+  early    = 0;
+  reported = 0;
+  foreach (ledger_events[i]) begin
+    ledger_event_t e;
+    bit            wrong;
+    string         command;
+    string         what;
+    e = ledger_events[i];
+    case (e.cmd)
+      CMD_REFAB: refab++;
+      CMD_PREAB: preab++;
+      CMD_REFPB: early++;
+      default:   ;
+    endcase
+    command = e.cmd.name();
+    command = command.substr(4, command.len() - 1);
+    wrong   = 1'b1;
+    if (e.cmd inside {CMD_SRE, CMD_SRX})
+      what = $sformatf("%s with no self-refresh request", command);
+    else if (mode == REF_ROUND && e.cmd == CMD_REFPB)
+      what = $sformatf("REFPB to bank %0d, which owed nothing, in round-robin mode", e.bank);
+    else if (mode == REF_ROUND)
+      what = $sformatf("%s in round-robin mode with %0d forced in the ledger", command, e.forced);
+    else if (e.cmd == CMD_REFAB && e.forced <= int'(LEDGER_THRESHOLD))
+      what = $sformatf("fallback REFAB with %0d forced in the ledger", e.forced);
+    else wrong = 1'b0;
+    if (wrong && ++reported <= 4)
+      fail($sformatf("%s: cycle %0d, %s, owed per bank:%s", name, e.cycle, what, ledger_text(e)));
+  end
+  $display("%s: %0d REFAB, %0d PREAB, %0d REFPB ahead of their accrual", name, refab, preab, early);
+  if (reported > 4) fail($sformatf("%s: %0d wrong refresh commands in all", name, reported));
+  if (mode == REF_PER_BANK && refab == 0)
+    fail($sformatf("%s: no fallback REFAB, so the stimulus did not reach the condition", name));
+
+  // Deadlines at the device
+  lag_errors = g_chan[0].u_ddr.rule_errors[evn_ddr_pkg::RULE_REFRESH_LAG];
+  if (lag_errors != 0)
+    fail($sformatf("%s: the device flagged %0d missed refresh deadlines", name, lag_errors));
+  review_device_peaks(name);
+  compare_refresh_counters();
+endtask
+
+task automatic test_forced_round_robin();
+  ledger_phase(REF_ROUND, timing_reset[T_REFI], 128);
+  ledger_phase(REF_ROUND, LEDGER_SHORT_REFI, 512);
+endtask
+
+task automatic test_forced_per_bank();
+  ledger_phase(REF_PER_BANK, timing_reset[T_REFI], 128);
 endtask

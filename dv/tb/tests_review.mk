@@ -41,3 +41,19 @@ review_t5_rr_behind_C     := dv/model/evn_model.c
 review_t5_rr_behind_ARGS  := +TEST=review_t5_rr_behind
 review_t5_rr_behind_SEED  := 68
 review_t5_rr_behind_RANDSTATE := evn_top
+
+TESTS += top_forced_round_robin
+top_forced_round_robin_FILES := dv/tb/top.f
+top_forced_round_robin_TOP   := tb_top
+top_forced_round_robin_C     := dv/model/evn_model.c
+top_forced_round_robin_ARGS  := +TEST=forced_round_robin
+top_forced_round_robin_SEED  := 81
+top_forced_round_robin_RANDSTATE := evn_top
+
+TESTS += top_forced_per_bank
+top_forced_per_bank_FILES := dv/tb/top.f
+top_forced_per_bank_TOP   := tb_top
+top_forced_per_bank_C     := dv/model/evn_model.c
+top_forced_per_bank_ARGS  := +TEST=forced_per_bank
+top_forced_per_bank_SEED  := 82
+top_forced_per_bank_RANDSTATE := evn_top
