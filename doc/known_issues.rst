@@ -254,6 +254,8 @@ No. Item                          Reason and state
 22  Round-robin fallback          Section 7.4 says that round-robin mode never falls back, but a
                                   reading of the refresh manager shows that in that mode a fallback
                                   to PREAB and REFAB can still follow when more banks are forced at
-                                  once than the fallback threshold. No test has shown it, and the
-                                  rule or the manager is to be corrected.
+                                  once than the fallback threshold. top_forced_round_robin shows it
+                                  with a postpone limit of 1 and a fallback threshold of 0, where
+                                  every forced bank is paid by a fallback REFAB and no REFPB is
+                                  issued. The rule or the manager is to be corrected.
 === ============================= =================================================================
