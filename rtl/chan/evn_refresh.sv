@@ -211,8 +211,8 @@ module evn_refresh
         due_r[b]    <= run && (level_t'(owed[b]) >= level_t'(1));
         pull_r[b]   <= run && (level_t'(owed[b]) > floor_level);
       end
-      fallback_r <= run && (mode_all ? (forced_count != '0)
-                                     : (32'(forced_count) > 32'(i_cfg.fallback_threshold)));
+      fallback_r <= run && !mode_round && (mode_all ? (forced_count != '0)
+                                                    : (32'(forced_count) > 32'(i_cfg.fallback_threshold)));
       accrue_r <= |accrue;
     end
   end
