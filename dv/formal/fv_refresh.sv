@@ -406,7 +406,7 @@ module fv_refresh
   logic granted_forced;
   logic owed_any;
 
-  assign per_bank       = cfg.mode != REF_ALL_BANK;
+  assign per_bank       = cfg.mode == REF_PER_BANK;
   assign granted_forced = i_ref_grant && ref_forced;
 
   always_comb begin
@@ -425,8 +425,8 @@ module fv_refresh
   cover property (@(posedge i_clk) i_rst_n && cfg.mode == REF_ROUND
                   && granted_forced && ref_cmd.cmd == CMD_REFPB);
   cp_fallback :
-  cover property (@(posedge i_clk) i_rst_n && per_bank && granted_forced
-                  && ref_cmd.cmd == CMD_REFAB);
+  cover property (@(posedge i_clk) i_rst_n && per_bank && !u_check.exit_pending_r
+                  && granted_forced && ref_cmd.cmd == CMD_REFAB);
   cp_both_forced :
   cover property (@(posedge i_clk) i_rst_n && per_bank && cfg.fallback_threshold > 5'd1
                   && u_refresh.forced_r == '1);

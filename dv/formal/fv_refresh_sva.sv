@@ -44,6 +44,7 @@ module fv_refresh_sva
   localparam logic [2:0] STATE_CLOSE = 3'd1;
   localparam logic [2:0] STATE_ISSUE = 3'd2;
   localparam logic [2:0] STATE_LAST = 3'd6;
+  localparam logic [2:0] KIND_SELF = 3'd4;
   localparam logic [2:0] KIND_LAST = 3'd5;
 
   typedef logic signed [LEVEL_W-1:0] level_t;
@@ -262,6 +263,16 @@ module fv_refresh_sva
   assign round_ok = !(wait_r && i_state == STATE_IDLE && i_round == round_r && i_next == next_r);
 
   // ==========================================================================
+  // Round-robin sequences
+  // ==========================================================================
+  // Round-robin mode has no fallback, so its only all-bank sequences are the
+  // exit refresh and self-refresh entry.
+  logic round_all_ok;
+
+  assign round_all_ok = !(i_cfg.mode == REF_ROUND && i_state inside {STATE_CLOSE, STATE_ISSUE}
+                          && i_all && !exit_pending_r && i_kind != KIND_SELF);
+
+  // ==========================================================================
   // Covers
   // ==========================================================================
   logic forced_refpb;
@@ -296,6 +307,8 @@ module fv_refresh_sva
   assert property (@(posedge i_clk) !i_rst_n || !run || exit_ok);
   ap_round :
   assert property (@(posedge i_clk) !i_rst_n || round_ok);
+  ap_round_all :
+  assert property (@(posedge i_clk) !i_rst_n || !steady || round_all_ok);
 
   cp_forced_refpb :
   cover property (@(posedge i_clk) i_rst_n && forced_refpb);
@@ -336,6 +349,10 @@ module fv_refresh_sva
   // the round-robin order waits only at the next bank to accrue, none owing
   a_round :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) round_ok);
+
+  // round-robin mode runs no all-bank sequence but the exit refresh and SRE
+  a_round_all :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) steady |-> round_all_ok);
 
   c_forced_refpb :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) forced_refpb);
