@@ -251,9 +251,4 @@ No. Item                          Reason and state
 21  Simulator restarts under      Under memory pressure the simulator of ``make test`` can restart
     memory pressure               a run after an internal fault and print that the output before
                                   the restart is not to be trusted. The runs seen ended normally.
-22  Round-robin fallback          Section 7.4 says that round-robin mode never falls back, but a
-                                  reading of the refresh manager shows that in that mode a fallback
-                                  to PREAB and REFAB can still follow when more banks are forced at
-                                  once than the fallback threshold. No test has shown it, and the
-                                  rule or the manager is to be corrected.
 === ============================= =================================================================
