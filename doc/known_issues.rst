@@ -63,37 +63,25 @@ The items below are missed targets and steps that do not pass.
 === ============================= =================================================================
 No. Item                          Reason and state
 === ============================= =================================================================
-3   400 MHz not met before        ``make synth`` builds against a clock 300 ps shorter than the
-    layout, shipped build         specification's and reports against the 2,500 ps clock of the
-                                  SDC. On earlier RTL the shipped build missed by 12.7 ps over 65
-                                  endpoints. 64 of them ran from the reset input, which the SDC
-                                  budgets at 875 ps, through nets of up to 66 loads that synthesis
-                                  leaves unbuffered, into the read dependency flags of one write
-                                  queue entry of channel 2, and one ran from a write queue's row
-                                  age into the arbiter's self-refresh legality (-10.6 ps). The
-                                  queue entries' data fields (dependency flags, bank, row, column,
-                                  tag, burst count and age), which only a valid entry's readers
-                                  see, no longer take the reset, so some 16,600 flops per channel
-                                  leave the reset net. On the RTL that ships the shipped build
-                                  misses by 122.3 ps over 153 endpoints (``make synth``, 2,021,902
-                                  cells), every one from the refresh manager's all-bank or offer
-                                  kind register through the arbiter's grant into the manager's
-                                  open-bank state, the arbiter's legality timers and the ledger's
-                                  owed counts. A trial synthesis of the same RTL with the round-
-                                  robin catch-up taken out of the manager missed by 85.9 ps over 52
-                                  endpoints on the same start points, so the catch-up adds about 36
-                                  ps. Which of the release's other changes (the queue reset, the
-                                  boost of the aged read's bank group, the arbiter's init hold)
-                                  lengthened these paths from the earlier figure was not separated.
-                                  For the row-age path the second pick stage's age compares were
-                                  registered a cycle ahead, and the change was withdrawn, because
-                                  the one-channel build then missed by 209.8 ps over 634 endpoints
-                                  and the channel block by 92.2 ps, every path from the refresh
-                                  manager's offer kind register through the arbiter's grant. On the
-                                  RTL that ships the one-channel build meets the clock with 68.4 ps
-                                  to spare and no failing endpoint (``make synth``, 1,150,804
-                                  cells). That was the second attempt at the shipped build's paths,
-                                  and the miss stands.
+3   400 MHz after layout,         ``make synth`` builds against a clock 300 ps shorter than the
+    shipped build                 specification's and reports against the 2,500 ps clock of the
+                                  SDC. On the RTL that ships, both builds meet it with ideal clocks
+                                  and no failing endpoint: the shipped build with 54.7 ps to spare
+                                  (2,018,746 cells, 798 s) and the one-channel build with 187.4 ps
+                                  (1,151,379 cells). The worst path runs from a read queue's row
+                                  age into the arbiter's PREAB legality. Synthesis also estimates
+                                  the layout (wires, clock tree and port buffers), and by that
+                                  estimate the shipped build misses the clock by 169 ps and the
+                                  one-channel build by 24 ps. The shipped build is not laid out
+                                  whole (item 5), so 400 MHz after layout is not shown. Before
+                                  round-robin mode was taken out of the all-bank fallback (section
+                                  7.4), the shipped build missed before layout by 122.3 ps over 153
+                                  endpoints, every one from the refresh manager's all-bank or
+                                  offer kind register through the arbiter's grant. That change is
+                                  the only RTL difference between the two runs, and those paths no
+                                  longer appear among the worst. Earlier attempts on the row-age path
+                                  (the second pick stage's age compares registered a cycle ahead)
+                                  made the one-channel build miss by 209.8 ps and were withdrawn.
 4   Engine area                   The shipped build synthesizes to about 2.0 million cells and the
                                   one-channel build to about 1.15 million. The pooling accumulators
                                   and their drain buffer hold about 112,000 bits in flops, and each
