@@ -69,6 +69,7 @@ longint unsigned last_record_cycle;
 longint unsigned last_clear_cycle;
 int unsigned host_aborts_seen;
 int unsigned ddr_returns_owed[NUM_CHANNELS];
+int unsigned ddr_early_commands[NUM_CHANNELS];
 longint unsigned release_cycle;
 longint unsigned release_host_reads;
 longint unsigned release_host_writes;
@@ -492,6 +493,93 @@ task automatic first_cycle_access(logic [3:0] write_id, longint unsigned write_a
   reg_expect(REG_RING_TAIL, 1, 32'hffff);
 endtask
 
+// Values off reset, as check_moved_values reads them back
+task automatic set_moved_values();
+  for (int i = 0; i < 6; i++) reg_write(REG_MASK_CH0 + 4 * i, 32'h1_0000 | ($urandom & 32'hffff));
+  reg_write(REG_REF_IDLE, 32'hfff0_fff0);
+  reg_write(REG_SCHED_AGE, 32'd900);
+  reg_write(REG_SCHED_WMARK, (32'd8 << 8) | 32'(WQ_DEPTH - 4));
+  reg_write(REG_HIST_CTRL, 32'd2);
+  set_timing(T_FAW, 30);
+  set_timing(T_RRD, 6);
+endtask
+
+// Registers off their reset values, slow activates and slow host
+// responses, so that work piles up in every channel
+task automatic start_reset_traffic(int unsigned table_id);
+  start_phase(ref_ctrl_value(1'b1, REF_PER_BANK, 6, 4, 3));
+  set_moved_values();
+  set_phy_latency(20, 60);
+  u_host.read_latency_min  = 10;
+  u_host.read_latency_max  = 50;
+  u_host.write_latency_min = 30;
+  u_host.write_latency_max = 90;
+  u_host.b_valid_pct       = 30;
+  u_host.out_of_order      = 1'b1;
+  add_table(table_id, 34'h1_2340_0000, 1024, 256);
+  check_moved_values(table_id);
+  enable_engine();
+endtask
+
+// With CTRL.ENABLE clear after reset, the host port and the channels stay
+// quiet. The host burst counts run on across resets, so the caller gives
+// those taken at the release.
+task automatic check_quiet_after_reset(longint unsigned host_reads, longint unsigned host_writes);
+  wait_cycles(200);
+  if (u_host.read_bursts != host_reads || u_host.write_bursts != host_writes) begin
+    fail($sformatf(
+         "host port issued %0d reads and %0d writes after reset with CTRL.ENABLE clear",
+         u_host.read_bursts - host_reads,
+         u_host.write_bursts - host_writes
+         ));
+  end
+  foreach (ddr_early_commands[c]) begin
+    if (ddr_early_commands[c] != 0) begin
+      fail($sformatf(
+           "channel %0d: %0d ACT, RD, WR or refresh commands after reset before the init sequence",
+           c,
+           ddr_early_commands[c]
+           ));
+    end
+  end
+endtask
+
+// ==========================================================================
+// Power-state entry on idle
+// ==========================================================================
+// An entry may come up to IDLE_ENTRY_EDGE cycles ahead of the idle time
+// counted from the channel's last work.
+localparam int unsigned IDLE_ENTRY_EDGE = 2;
+
+function automatic void check_idle_time(string name, int unsigned channel, string command,
+                                        longint unsigned at, longint unsigned last_work,
+                                        int unsigned idle);
+  if (at + IDLE_ENTRY_EDGE < last_work + idle) begin
+    fail($sformatf(
+         "%s: channel %0d %s %0d cycles after its last work, idle time %0d",
+         name,
+         channel,
+         command,
+         at - last_work,
+         idle
+         ));
+  end
+endfunction
+
+function automatic void check_entry_debt(string name, int unsigned channel, string command,
+                                         int owing, int ceiling);
+  if (owing > ceiling) begin
+    fail($sformatf(
+         "%s: channel %0d %s with the device owing %0d, at most %0d allowed",
+         name,
+         channel,
+         command,
+         owing,
+         ceiling
+         ));
+  end
+endfunction
+
 // ==========================================================================
 // Jobs kept ahead of the engine
 // ==========================================================================
@@ -670,6 +758,41 @@ task automatic start_env(bit program_timing = 1'b0, bit random_masks = 1'b0);
   wait_cycles(2);
   bring_up(program_timing, random_masks);
   setup_ring();
+endtask
+
+// ==========================================================================
+// Full read queues beside a write table
+// ==========================================================================
+// Records of D = 32 take one burst and one reorder-buffer line each, so
+// the line credits of a partition cover four read queues and the queues
+// fill. Gathers go to the first bank group of every channel and stay
+// posted ahead until jobs_posting is cleared. The write table holds one
+// burst a row at a stride of one, so row r is burst r from its base, and
+// one page of a channel holds 64 rows.
+localparam int unsigned FULL_BAGS = 32;
+localparam int unsigned FULL_BAG_ROWS = 64;
+localparam int unsigned FULL_AHEAD = 3;
+localparam int unsigned FULL_ROWS = 1 << 22;
+localparam longint unsigned WRITE_BASE = 34'h1_0000_0000;
+localparam int unsigned WRITE_ROWS = 65536;
+
+// Returns once every read queue is half full, with the drain log cleared
+// and running.
+task automatic start_full_queues(string name, output table_info target);
+  table_info gather;
+  gather = new_table(0, 0, FULL_ROWS, 32, 1);
+  program_table(gather);
+  target = new_table(1, WRITE_BASE, WRITE_ROWS, 32, 1);
+  program_table(target);
+  perf_row_seen.delete();
+  enable_engine();
+  full_banks   = NUM_BANKS / NUM_BANK_GROUPS;
+  jobs_posting = 1'b1;
+  fork
+    post_jobs_ahead(gather, ROWS_LOW_BANKS, FULL_BAGS, FULL_BAG_ROWS, FULL_AHEAD);
+  join_none
+  wait_queues_full(name, RQ_DEPTH / 2);
+  drain_watch(1'b1);
 endtask
 
 // ==========================================================================

@@ -293,17 +293,9 @@ endfunction
 // ==========================================================================
 // Gather traffic that keeps every read queue full
 // ==========================================================================
-// Records of D = 32 take one burst and one reorder-buffer line each, so
-// the line credits of a partition cover four read queues and the queues
-// fill. Table rows are loaded through the device backdoor as a job first
-// names them, as the performance runs do. Rows can be kept to the first
-// banks of the channel, whose row misses then keep the queue full.
-localparam int unsigned FULL_BAGS = 32;
-localparam int unsigned FULL_BAG_ROWS = 64;
-localparam int unsigned FULL_AHEAD = 3;
-localparam int unsigned FULL_ROWS = 1 << 22;
-
-
+// Table rows are loaded through the device backdoor as a job first names
+// them, as the performance runs do. Rows can be kept to the first banks of
+// the channel, whose row misses then keep the queue full.
 function automatic int unsigned flat_bank_of(longint unsigned addr);
   longint unsigned burst;
   burst = (addr >> 5) >> COL_W;
@@ -327,10 +319,6 @@ endtask
 // ==========================================================================
 // Write table
 // ==========================================================================
-// Records of D = 32 take one burst each at a stride of one, so row r of the
-// table is burst r from its base, and one page of a channel holds 64 rows.
-localparam longint unsigned WRITE_BASE = 34'h1_0000_0000;
-localparam int unsigned WRITE_ROWS = 65536;
 localparam int unsigned PAGE_BURSTS = 1 << COL_W;
 
 // First row of the n-th page of a channel in the write table
@@ -391,7 +379,6 @@ localparam int unsigned AGED_PAGE_STEP = NUM_BANKS;
 
 task automatic test_drain_aged();
   string           name;
-  table_info       gather;
   table_info       target;
   int unsigned     written [           $];
   int unsigned     drains  [NUM_CHANNELS];
@@ -401,20 +388,7 @@ task automatic test_drain_aged();
   start_phase(ref_ctrl_value(1'b1, REF_PER_BANK, 8, 8, 4));
   reg_write(REG_SCHED_AGE, AGED_CAP);
   set_watermarks(48, 16);
-  gather = new_table(0, 0, FULL_ROWS, 32, 1);
-  program_table(gather);
-  target = new_table(1, WRITE_BASE, WRITE_ROWS, 32, 1);
-  program_table(target);
-  perf_row_seen.delete();
-  enable_engine();
-  full_banks   = NUM_BANKS / NUM_BANK_GROUPS;
-  jobs_posting = 1'b1;
-  fork
-    post_jobs_ahead(gather, ROWS_LOW_BANKS, FULL_BAGS, FULL_BAG_ROWS, FULL_AHEAD);
-  join_none
-  wait_queues_full(name, RQ_DEPTH / 2);
-  clear_drain_log();
-  drain_log_on = 1'b1;
+  start_full_queues(name, target);
   mark = cycle;
 
   for (int round = 0; round < AGED_ROUNDS; round++) begin
@@ -497,7 +471,6 @@ localparam int unsigned RATE_HOLD_PER_ENTRY = 8;
 
 task automatic test_drain_rate();
   string           name;
-  table_info       gather;
   table_info       target;
   int unsigned     written       [$];
   int unsigned     page;
@@ -509,20 +482,7 @@ task automatic test_drain_rate();
   start_phase(ref_ctrl_value(1'b0, REF_ALL_BANK, 8, 8, 4));
   device_timing(T_REFI, LAG_OFF_TCK);
   reg_write(REG_SCHED_AGE, RATE_AGE);
-  gather = new_table(0, 0, FULL_ROWS, 32, 1);
-  program_table(gather);
-  target = new_table(1, WRITE_BASE, WRITE_ROWS, 32, 1);
-  program_table(target);
-  perf_row_seen.delete();
-  enable_engine();
-  full_banks   = NUM_BANKS / NUM_BANK_GROUPS;
-  jobs_posting = 1'b1;
-  fork
-    post_jobs_ahead(gather, ROWS_LOW_BANKS, FULL_BAGS, FULL_BAG_ROWS, FULL_AHEAD);
-  join_none
-  wait_queues_full(name, RQ_DEPTH / 2);
-  clear_drain_log();
-  drain_log_on  = 1'b1;
+  start_full_queues(name, target);
   mark          = cycle;
 
   // Back-to-back bursts, kept four deep in the window model

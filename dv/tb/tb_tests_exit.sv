@@ -559,28 +559,10 @@ task automatic sr_idle_owed_phase(ref_mode_e mode);
     sre_cycle[c] = e.cycle;
     $display("%s: channel %0d SRE in cycle %0d, %0d cycles after its last work, debts%s", name, c,
              e.cycle, e.cycle - e.last_work, debt_text(e));
-    if (e.cycle + SR_IDLE_EDGE < e.last_work + IDLE_OWED_TIME) begin
-      fail($sformatf(
-           "%s: channel %0d SRE %0d cycles after its last work, idle time %0d",
-           name,
-           c,
-           e.cycle - e.last_work,
-           IDLE_OWED_TIME
-           ));
-    end
+    check_idle_time(name, c, "SRE", e.cycle, e.last_work, IDLE_OWED_TIME);
     if (debt_high(e) > 0) reached++;
     ceiling = int'(IDLE_OWED_POSTPONE) - 2 + ((mode != REF_ALL_BANK || e.boundary_near) ? 1 : 0);
-    if (debt_high(e) > ceiling) begin
-      fail($sformatf(
-           "%s: channel %0d SRE with the device owing %0d, at most %0d allowed",
-           name,
-           c,
-           debt_high(
-               e
-           ),
-           ceiling
-           ));
-    end
+    check_entry_debt(name, c, "SRE", debt_high(e), ceiling);
   end
   if (reached == 0)
     fail($sformatf("%s: no channel entered owing a refresh, so the case was not reached", name));

@@ -244,7 +244,6 @@ endtask
 localparam int unsigned SR_IDLE_TIME = 1000;
 localparam int unsigned SR_IDLE_PD = 250;
 localparam int unsigned SR_IDLE_POSTPONE = 8;
-localparam int unsigned SR_IDLE_EDGE = 2;
 localparam int unsigned SR_IDLE_LATE = 128;
 localparam int unsigned SR_IDLE_WAKE = 64;
 localparam int unsigned SR_IDLE_ROUNDS = 2;
@@ -276,15 +275,7 @@ function automatic void sr_idle_entry(string name, ref_mode_e mode, longint unsi
         "%s: channel %0d SRE in cycle %0d, %0d cycles after its last work, device owing at most %0d",
         name, c, e.cycle, e.cycle - e.last_work, debt_high(e));
     if (e.last_work < mark) fail($sformatf("%s: channel %0d had no work before its SRE", name, c));
-    if (e.cycle + SR_IDLE_EDGE < e.last_work + sr_idle) begin
-      fail($sformatf(
-           "%s: channel %0d SRE %0d cycles after its last work, idle time %0d",
-           name,
-           c,
-           e.cycle - e.last_work,
-           sr_idle
-           ));
-    end
+    check_idle_time(name, c, "SRE", e.cycle, e.last_work, sr_idle);
     if (e.cycle > e.last_work + sr_idle + SR_IDLE_LATE) begin
       fail($sformatf(
            "%s: channel %0d SRE %0d cycles after its last work, %0d allowed",
@@ -300,17 +291,7 @@ function automatic void sr_idle_entry(string name, ref_mode_e mode, longint unsi
            ));
     end
     ceiling = int'(SR_IDLE_POSTPONE) - 2 + ((mode != REF_ALL_BANK) ? 1 : 0);
-    if (debt_high(e) > ceiling) begin
-      fail($sformatf(
-           "%s: channel %0d SRE with the device owing %0d, at most %0d allowed",
-           name,
-           c,
-           debt_high(
-               e
-           ),
-           ceiling
-           ));
-    end
+    check_entry_debt(name, c, "SRE", debt_high(e), ceiling);
 
     // Power-down first when its idle time is shorter
     pde = find_event(c, CMD_PDE, mark);
@@ -320,15 +301,7 @@ function automatic void sr_idle_entry(string name, ref_mode_e mode, longint unsi
       fail($sformatf("%s: channel %0d no PDE before its SRE", name, c));
     end else begin
       pdx = find_event(c, CMD_PDX, power_events[c][pde].cycle);
-      if (power_events[c][pde].cycle + SR_IDLE_EDGE < e.last_work + pd_idle) begin
-        fail($sformatf(
-             "%s: channel %0d PDE %0d cycles after its last work, idle time %0d",
-             name,
-             c,
-             power_events[c][pde].cycle - e.last_work,
-             pd_idle
-             ));
-      end
+      check_idle_time(name, c, "PDE", power_events[c][pde].cycle, e.last_work, pd_idle);
       if (pdx < 0 || power_events[c][pdx].cycle > e.cycle) begin
         fail($sformatf("%s: channel %0d no PDX between its PDE and SRE", name, c));
       end
@@ -581,26 +554,8 @@ task automatic test_pde_refpb();
         expiry     = e.last_work + idle;
         pde_count++;
         if (gap_in_refresh(c, expiry, refpb)) expired_in_refresh++;
-        if (e.cycle + SR_IDLE_EDGE < e.last_work + idle) begin
-          fail($sformatf(
-               "%s: channel %0d PDE %0d cycles after its last work, idle time %0d",
-               name,
-               c,
-               e.cycle - e.last_work,
-               idle
-               ));
-        end
-        if (debt_high(e) > int'(PDE_POSTPONE) - 1) begin
-          fail($sformatf(
-               "%s: channel %0d PDE with the device owing %0d, at most %0d allowed",
-               name,
-               c,
-               debt_high(
-                   e
-               ),
-               PDE_POSTPONE - 1
-               ));
-        end
+        check_idle_time(name, c, "PDE", e.cycle, e.last_work, idle);
+        check_entry_debt(name, c, "PDE", debt_high(e), int'(PDE_POSTPONE) - 1);
         if (gap_in_refresh(c, e.cycle, refpb)) begin
           pde_in_refresh++;
           $display(
@@ -957,32 +912,11 @@ task automatic quiet_traffic();
   load_table(tables[QUIET_TABLE], rows, 4, 1, 1'b0);
 endtask
 
-task automatic quiet_settings();
-  for (int i = 0; i < 6; i++) reg_write(REG_MASK_CH0 + 4 * i, 32'h1_0000 | ($urandom & 32'hffff));
-  reg_write(REG_REF_IDLE, 32'hfff0_fff0);
-  reg_write(REG_SCHED_AGE, 32'd900);
-  reg_write(REG_SCHED_WMARK, (32'd8 << 8) | 32'(WQ_DEPTH - 4));
-  reg_write(REG_HIST_CTRL, 32'd2);
-  set_timing(T_FAW, 30);
-  set_timing(T_RRD, 6);
-endtask
-
 task automatic test_reset_quiet();
   longint unsigned host_reads;
   longint unsigned host_writes;
 
-  start_phase(ref_ctrl_value(1'b1, REF_PER_BANK, 6, 4, 3));
-  quiet_settings();
-  set_phy_latency(20, 60);
-  u_host.read_latency_min  = 10;
-  u_host.read_latency_max  = 50;
-  u_host.write_latency_min = 30;
-  u_host.write_latency_max = 90;
-  u_host.b_valid_pct       = 30;
-  u_host.out_of_order      = 1'b1;
-  add_table(QUIET_TABLE, 34'h1_2340_0000, 1024, 256);
-  check_moved_values(QUIET_TABLE);
-  enable_engine();
+  start_reset_traffic(QUIET_TABLE);
 
   for (int n = 0; n < QUIET_RESETS; n++) begin
     int unsigned reset_cycles;
@@ -1007,30 +941,14 @@ task automatic test_reset_quiet();
 
     // Registers at reset values and the engine quiet
     check_reset_values(QUIET_TABLE);
-    wait_cycles(200);
-    if (u_host.read_bursts != host_reads || u_host.write_bursts != host_writes) begin
-      fail($sformatf(
-           "host port issued %0d reads and %0d writes after reset with CTRL.ENABLE clear",
-           u_host.read_bursts - host_reads,
-           u_host.write_bursts - host_writes
-           ));
-    end
-    foreach (ddr_early_commands[c]) begin
-      if (ddr_early_commands[c] != 0) begin
-        fail($sformatf(
-             "channel %0d: %0d ACT, RD, WR or refresh commands after reset before the init sequence",
-             c,
-             ddr_early_commands[c]
-             ));
-      end
-    end
+    check_quiet_after_reset(host_reads, host_writes);
 
     // Full bring-up again
     reg_write(REG_RING_TAIL, 0);
     reg_write(REG_REF_CTRL, ref_ctrl_value(1'b1, REF_PER_BANK, 6, 4, 3));
     bring_up();
     setup_ring();
-    quiet_settings();
+    set_moved_values();
     add_table(QUIET_TABLE, 34'h1_2340_0000, 1024, 256);
     check_moved_values(QUIET_TABLE);
     monitor_run = 1'b1;

@@ -8,7 +8,6 @@
 int unsigned phy_latency_min;
 int unsigned phy_latency_max;
 event phy_latency_event;
-int unsigned ddr_early_commands[NUM_CHANNELS];
 logic [NUM_CHANNELS-1:0][ROB_LINE_W-1:0] offered_tag;
 
 task automatic set_phy_latency(int unsigned low, int unsigned high);
@@ -180,26 +179,7 @@ task automatic test_reset_all();
   int unsigned            rows         [$];
   int unsigned            reset_cycles;
 
-  // Registers off their reset values, slow activates and slow host
-  // responses, so that work piles up in every channel
-  start_phase(ref_ctrl_value(1'b1, REF_PER_BANK, 6, 4, 3));
-  for (int i = 0; i < 6; i++) reg_write(REG_MASK_CH0 + 4 * i, 32'h1_0000 | ($urandom & 32'hffff));
-  reg_write(REG_REF_IDLE, 32'hfff0_fff0);
-  reg_write(REG_SCHED_AGE, 32'd900);
-  reg_write(REG_SCHED_WMARK, (32'd8 << 8) | 32'(WQ_DEPTH - 4));
-  reg_write(REG_HIST_CTRL, 32'd2);
-  set_timing(T_FAW, 30);
-  set_timing(T_RRD, 6);
-  set_phy_latency(20, 60);
-  u_host.read_latency_min  = 10;
-  u_host.read_latency_max  = 50;
-  u_host.write_latency_min = 30;
-  u_host.write_latency_max = 90;
-  u_host.b_valid_pct       = 30;
-  u_host.out_of_order      = 1'b1;
-  add_table(TABLE_ID, 34'h1_2340_0000, 1024, 256);
-  check_moved_values(TABLE_ID);
-  enable_engine();
+  start_reset_traffic(TABLE_ID);
   run_jobs('{new_spec(TABLE_ID, 32, 24, 48, 1'b1), new_spec(TABLE_ID, 32, 24, 48),
            new_spec(TABLE_ID, 32, 24, 48, 1'b1), new_spec(TABLE_ID, 32, 24, 48)});
 
@@ -242,23 +222,7 @@ task automatic test_reset_all();
          cycles_high
          ));
   end
-  wait_cycles(200);
-  if (u_host.read_bursts != release_host_reads || u_host.write_bursts != release_host_writes) begin
-    fail($sformatf(
-         "host port issued %0d reads and %0d writes after reset with CTRL.ENABLE clear",
-         u_host.read_bursts - release_host_reads,
-         u_host.write_bursts - release_host_writes
-         ));
-  end
-  foreach (ddr_early_commands[c]) begin
-    if (ddr_early_commands[c] != 0) begin
-      fail($sformatf(
-           "channel %0d: %0d ACT, RD, WR or refresh commands after reset before the init sequence",
-           c,
-           ddr_early_commands[c]
-           ));
-    end
-  end
+  check_quiet_after_reset(release_host_reads, release_host_writes);
 
   // Full bring-up: init sequence, refresh setting and table reloaded
   reg_write(REG_RING_TAIL, 0);
