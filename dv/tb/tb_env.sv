@@ -545,8 +545,20 @@ task automatic check_quiet_after_reset(longint unsigned host_reads, longint unsi
 endtask
 
 // ==========================================================================
-// Power-state entry on idle
+// Power-state entry
 // ==========================================================================
+// Waits in steps of 16 cycles until the device owes at least the level on
+// every channel, or the timeout passes.
+task automatic wait_device_debt(int level, int unsigned timeout, output bit reached);
+  longint unsigned start;
+  start = cycle;
+  do begin
+    wait_cycles(16);
+    reached = 1'b1;
+    foreach (ddr_debt_high[c]) if (ddr_debt_high[c] < level) reached = 1'b0;
+  end while (!reached && cycle - start < timeout);
+endtask
+
 // An entry may come up to IDLE_ENTRY_EDGE cycles ahead of the idle time
 // counted from the channel's last work.
 localparam int unsigned IDLE_ENTRY_EDGE = 2;

@@ -1007,13 +1007,7 @@ task automatic test_self_refresh();
   add_table(0, 34'h0010_0000, 2048, 128);
   enable_engine();
   run_jobs('{new_spec(0, 64, 32, 64, 1'b1), new_spec(0, 64, 32, 64)});
-  start = cycle;
-  owed  = 1'b0;
-  while (!owed && cycle - start < 40_000) begin
-    wait_cycles(16);
-    owed = 1'b1;
-    foreach (ddr_debt_high[c]) if (ddr_debt_high[c] < 2) owed = 1'b0;
-  end
+  wait_device_debt(2, 40_000, owed);
   if (!owed)
     fail("no bank owed two refreshes under reads, so entry was not tried with refreshes owed");
 

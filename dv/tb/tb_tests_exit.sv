@@ -242,7 +242,6 @@ task automatic srx_limit_phase(ref_mode_e mode, int unsigned postpone, bit loade
   longint unsigned        refpb_base[NUM_CHANNELS];
   longint unsigned        from;
   longint unsigned        to;
-  longint unsigned        start;
   bit                     seen;
   bit                     ready;
   name = $sformatf(
@@ -262,12 +261,7 @@ task automatic srx_limit_phase(ref_mode_e mode, int unsigned postpone, bit loade
   enable_engine();
   if (loaded) begin
     sr_traffic();
-    start = cycle;
-    do begin
-      wait_cycles(16);
-      ready = 1'b1;
-      foreach (ddr_debt_high[c]) if (ddr_debt_high[c] < int'(postpone) - 1) ready = 1'b0;
-    end while (!ready && cycle - start < SR_WAIT);
+    wait_device_debt(int'(postpone) - 1, SR_WAIT, ready);
     if (!ready)
       fail($sformatf("%s: the device debt never reached %0d on every channel", name, postpone - 1));
   end else begin
@@ -514,7 +508,6 @@ task automatic sr_idle_owed_phase(ref_mode_e mode);
   string                  name;
   logic            [31:0] ref_value;
   longint unsigned        mark;
-  longint unsigned        start;
   longint unsigned        sre_cycle [NUM_CHANNELS];
   bit                     owed;
   bit                     seen;
@@ -528,12 +521,7 @@ task automatic sr_idle_owed_phase(ref_mode_e mode);
   add_table(0, 34'h0010_0000, EXIT_ROWS, 128);
   enable_engine();
   sr_traffic();
-  start = cycle;
-  do begin
-    wait_cycles(16);
-    owed = 1'b1;
-    foreach (ddr_debt_high[c]) if (ddr_debt_high[c] < int'(IDLE_OWED_HIGH)) owed = 1'b0;
-  end while (!owed && cycle - start < SR_WAIT);
+  wait_device_debt(int'(IDLE_OWED_HIGH), SR_WAIT, owed);
   if (!owed)
     fail($sformatf(
          "%s: the device never owed %0d on every channel under reads", name, IDLE_OWED_HIGH));
