@@ -5,7 +5,7 @@
 FORMAL_DIR   := dv/formal
 FORMAL_OUT   := $(abspath $(BUILD))/formal
 FORMAL_JOBS  ?= 3
-FORMAL_LIMIT ?= 1260
+FORMAL_LIMIT ?= 960
 # Longest runs first, as last measured, so the short ones fill in beside them
 FORMAL_RUNS  := fv_rob-prove fv_sched-prove_read fv_sched-prove_grants \
                 fv_sched-prove_write fv_rob-reuse_bmc fv_sched_cause-prove fv_rob-bmc \

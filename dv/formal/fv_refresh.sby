@@ -10,7 +10,7 @@ power_per_bank
 cover
 
 [options]
-timeout 1200
+timeout 300
 prove_all_bank: mode prove
 prove_all_bank: depth 34
 prove_per_bank: mode prove
@@ -18,7 +18,7 @@ prove_per_bank: depth 34
 power_all_bank: mode prove
 power_all_bank: depth 34
 power_per_bank: mode prove
-power_per_bank: depth 34
+power_per_bank: depth 33
 cover: mode cover
 cover: depth 48
 

@@ -7,7 +7,7 @@ prove
 no_refresh
 
 [options]
-timeout 900
+timeout 300
 mode prove
 depth 8
 
