@@ -8,6 +8,7 @@ prove_write
 prove_hold
 prove_offer
 prove_grants
+bmc
 cover
 
 [options]
@@ -22,11 +23,14 @@ prove_offer: mode prove
 prove_offer: depth 6
 prove_grants: mode prove
 prove_grants: depth 6
+bmc: mode bmc
+bmc: depth 11
 cover: mode cover
 cover: depth 24
 
 [engines]
-smtbmc yices
+~bmc: smtbmc yices
+bmc: abc bmc3
 
 [script]
 prove_read: read_slang -D SYNTHESIS -D FORMAL evn_pkg.sv evn_ram_1r1w.sv evn_sched_age.sv evn_sched_oldest.sv evn_sched_order.sv evn_sched_bank.sv evn_sched_rdq.sv evn_sched_wrq.sv evn_sched_pick.sv evn_sched.sv fv_sched_sva.sv fv_sched_ready.sv fv_sched.sv --top fv_sched -G CHECKS=9
@@ -34,6 +38,7 @@ prove_write: read_slang -D SYNTHESIS -D FORMAL evn_pkg.sv evn_ram_1r1w.sv evn_sc
 prove_hold: read_slang -D SYNTHESIS -D FORMAL evn_pkg.sv evn_ram_1r1w.sv evn_sched_age.sv evn_sched_oldest.sv evn_sched_order.sv evn_sched_bank.sv evn_sched_rdq.sv evn_sched_wrq.sv evn_sched_pick.sv evn_sched.sv fv_sched_sva.sv fv_sched_ready.sv fv_sched.sv --top fv_sched -G CHECKS=4
 prove_offer: read_slang -D SYNTHESIS -D FORMAL evn_pkg.sv evn_ram_1r1w.sv evn_sched_age.sv evn_sched_oldest.sv evn_sched_order.sv evn_sched_bank.sv evn_sched_rdq.sv evn_sched_wrq.sv evn_sched_pick.sv evn_sched.sv fv_sched_sva.sv fv_sched_ready.sv fv_sched.sv --top fv_sched -G CHECKS=16
 prove_grants: read_slang -D SYNTHESIS -D FORMAL evn_pkg.sv evn_ram_1r1w.sv evn_sched_age.sv evn_sched_oldest.sv evn_sched_order.sv evn_sched_bank.sv evn_sched_rdq.sv evn_sched_wrq.sv evn_sched_pick.sv evn_sched.sv fv_sched_sva.sv fv_sched_ready.sv fv_sched.sv --top fv_sched -G CHECKS=32
+bmc: read_slang -D SYNTHESIS -D FORMAL evn_pkg.sv evn_ram_1r1w.sv evn_sched_age.sv evn_sched_oldest.sv evn_sched_order.sv evn_sched_bank.sv evn_sched_rdq.sv evn_sched_wrq.sv evn_sched_pick.sv evn_sched.sv fv_sched_sva.sv fv_sched_ready.sv fv_sched.sv --top fv_sched -G CHECKS=8
 cover: read_slang -D SYNTHESIS -D FORMAL evn_pkg.sv evn_ram_1r1w.sv evn_sched_age.sv evn_sched_oldest.sv evn_sched_order.sv evn_sched_bank.sv evn_sched_rdq.sv evn_sched_wrq.sv evn_sched_pick.sv evn_sched.sv fv_sched_sva.sv fv_sched_ready.sv fv_sched.sv --top fv_sched -G CHECKS=0
 prep -top fv_sched
 
