@@ -22,11 +22,12 @@ No. Test or proof                 Reason and state
 1   fv_rob-prove                  In-order, lossless release through an 8-slot reorder buffer is
                                   not proved for every reachable state after two attempts, the
                                   second with local invariants on every pipeline stage. The
-                                  induction step is undecided at 300 s. The bounded results are
-                                  fv_rob-bmc, no failure in 10 steps in the free environment, which
-                                  fill every line once, and fv_rob-reuse_bmc, no failure in 22
-                                  steps in a steady stream that reaches the second use of every
-                                  line. The properties run as concurrent assertions in every test.
+                                  induction step is undecided at its 300 s limit. The bounded
+                                  results are fv_rob-bmc, no failure in 10 steps in the free
+                                  environment, which fill every line once, and fv_rob-reuse_bmc,
+                                  no failure in 22 steps in a steady stream that reaches the
+                                  second use of every line. The properties run as concurrent
+                                  assertions in every test.
 2   fv_sched-prove_read,          The scheduler's age-cap bound at two banks and four-entry queues
     fv_sched-prove_write,         is proved in pieces, not as a whole. Each piece is proved by
     fv_sched-prove_hold,          k-induction on the module that owns it: the pick stage's offers,
@@ -52,7 +53,14 @@ No. Test or proof                 Reason and state
                                   assertion in make test, the causes per phase only in
                                   top_fallback_age_cause. fv_sched_cause-bmc needs about 75 s of
                                   solver time. It took up to 570 s of wall time at a load average
-                                  of 45 to 80, so its limit is 900 s.
+                                  of 45 to 80, so its limit is 900 s, the only run limit above
+                                  five minutes. With its own target it took 210 s at a load
+                                  average of 42. fv_sched-bmc checks the whole scheduler from reset
+                                  for 11 steps in 175 s, at an age cap of 0 to 4 and ready bits of
+                                  3, 2 and 1 cycles for ACT, PRE and RD or WR. No request can pass
+                                  the read, write or phase bounds within 11 steps, so it checks
+                                  only the order of the phases, the step count and the
+                                  invariants, and it does not cover N.
 === ============================= =================================================================
 
 1.2 Targets and sign-off steps
