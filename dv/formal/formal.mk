@@ -8,16 +8,17 @@ FORMAL_JOBS  ?= 3
 FORMAL_LIMIT ?= 960
 # Longest runs first, as last measured, so the short ones fill in beside them
 FORMAL_RUNS  := fv_rob-prove fv_refresh-power_per_bank fv_sched_cause-bmc \
-                fv_sched-prove_read fv_sched-bmc fv_refresh-power_all_bank \
-                fv_sched_cause-prove fv_sched-prove_write fv_rob-reuse_bmc fv_rob-bmc \
+                fv_sched-bmc_high fv_sched-bmc_low fv_sched-prove_read \
+                fv_refresh-power_all_bank fv_sched_cause-prove \
+                fv_sched-prove_write fv_rob-reuse_bmc fv_rob-bmc \
                 fv_refresh-prove_per_bank fv_rob-cover fv_sched_refresh-forced \
                 fv_sched_refresh-fair fv_refresh-prove_all_bank fv_rob-reuse \
                 fv_refresh-cover fv_sched-prove_grants fv_sched_open-prove \
                 fv_sched-prove_offer fv_sched-prove_hold fv_sched_timers-prove \
                 fv_sched_timers-no_refresh fv_sched-cover fv_sched_pick-prove \
-                fv_sched_refresh-fair_power fv_sched_queue-read fv_sched_queue-write \
-                fv_sched_bank-prove fv_cmdarb-prove fv_cmdarb-cover \
-                fv_sched_order-prove fv_sched_hold-prove
+                fv_sched_refresh-fair_power fv_sched_queue-read \
+                fv_sched_queue-write fv_sched_bank-prove fv_cmdarb-prove \
+                fv_cmdarb-cover fv_sched_order-prove fv_sched_hold-prove
 
 .PHONY: formal formal-sva $(addprefix formal-,$(FORMAL_RUNS))
 

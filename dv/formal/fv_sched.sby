@@ -8,7 +8,7 @@ prove_write
 prove_hold
 prove_offer
 prove_grants
-bmc
+bmc_low bmc_high: bmc
 cover
 
 [options]
@@ -38,7 +38,8 @@ prove_write: read_slang -D SYNTHESIS -D FORMAL evn_pkg.sv evn_ram_1r1w.sv evn_sc
 prove_hold: read_slang -D SYNTHESIS -D FORMAL evn_pkg.sv evn_ram_1r1w.sv evn_sched_age.sv evn_sched_oldest.sv evn_sched_order.sv evn_sched_bank.sv evn_sched_rdq.sv evn_sched_wrq.sv evn_sched_pick.sv evn_sched.sv fv_sched_sva.sv fv_sched_ready.sv fv_sched.sv --top fv_sched -G CHECKS=4
 prove_offer: read_slang -D SYNTHESIS -D FORMAL evn_pkg.sv evn_ram_1r1w.sv evn_sched_age.sv evn_sched_oldest.sv evn_sched_order.sv evn_sched_bank.sv evn_sched_rdq.sv evn_sched_wrq.sv evn_sched_pick.sv evn_sched.sv fv_sched_sva.sv fv_sched_ready.sv fv_sched.sv --top fv_sched -G CHECKS=16
 prove_grants: read_slang -D SYNTHESIS -D FORMAL evn_pkg.sv evn_ram_1r1w.sv evn_sched_age.sv evn_sched_oldest.sv evn_sched_order.sv evn_sched_bank.sv evn_sched_rdq.sv evn_sched_wrq.sv evn_sched_pick.sv evn_sched.sv fv_sched_sva.sv fv_sched_ready.sv fv_sched.sv --top fv_sched -G CHECKS=32
-bmc: read_slang -D SYNTHESIS -D FORMAL evn_pkg.sv evn_ram_1r1w.sv evn_sched_age.sv evn_sched_oldest.sv evn_sched_order.sv evn_sched_bank.sv evn_sched_rdq.sv evn_sched_wrq.sv evn_sched_pick.sv evn_sched.sv fv_sched_sva.sv fv_sched_ready.sv fv_sched.sv --top fv_sched -G CHECKS=8
+bmc_low: read_slang -D SYNTHESIS -D FORMAL evn_pkg.sv evn_ram_1r1w.sv evn_sched_age.sv evn_sched_oldest.sv evn_sched_order.sv evn_sched_bank.sv evn_sched_rdq.sv evn_sched_wrq.sv evn_sched_pick.sv evn_sched.sv fv_sched_sva.sv fv_sched_ready.sv fv_sched.sv --top fv_sched -G CHECKS=8 -G CAP_MIN=0 -G CAP_MAX=1
+bmc_high: read_slang -D SYNTHESIS -D FORMAL evn_pkg.sv evn_ram_1r1w.sv evn_sched_age.sv evn_sched_oldest.sv evn_sched_order.sv evn_sched_bank.sv evn_sched_rdq.sv evn_sched_wrq.sv evn_sched_pick.sv evn_sched.sv fv_sched_sva.sv fv_sched_ready.sv fv_sched.sv --top fv_sched -G CHECKS=8 -G CAP_MIN=2 -G CAP_MAX=4
 cover: read_slang -D SYNTHESIS -D FORMAL evn_pkg.sv evn_ram_1r1w.sv evn_sched_age.sv evn_sched_oldest.sv evn_sched_order.sv evn_sched_bank.sv evn_sched_rdq.sv evn_sched_wrq.sv evn_sched_pick.sv evn_sched.sv fv_sched_sva.sv fv_sched_ready.sv fv_sched.sv --top fv_sched -G CHECKS=0
 prep -top fv_sched
 
