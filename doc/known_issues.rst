@@ -55,12 +55,15 @@ No. Test or proof                 Reason and state
                                   solver time. It took up to 570 s of wall time at a load average
                                   of 45 to 80, so its limit is 900 s, the only run limit above
                                   five minutes. With its own target it took 210 s at a load
-                                  average of 42. fv_sched-bmc checks the whole scheduler from reset
-                                  for 11 steps in 175 s, at an age cap of 0 to 4 and ready bits of
-                                  3, 2 and 1 cycles for ACT, PRE and RD or WR. No request can pass
-                                  the read, write or phase bounds within 11 steps, so it checks
-                                  only the order of the phases, the step count and the
-                                  invariants, and it does not cover N.
+                                  average of 42. fv_sched-bmc_low and fv_sched-bmc_high check the
+                                  whole scheduler from reset for 11 steps, at an age cap of 0 or 1
+                                  and of 2 to 4, with ready bits of 3, 2 and 1 cycles for ACT, PRE
+                                  and RD or WR. They took 212 s and 221 s at a load average of 40
+                                  to 44, and the undivided run was stopped at 300 s at a load of
+                                  about 55, so these two may time out on a machine loaded beyond
+                                  that. No request can pass the read, write or phase bounds within
+                                  11 steps, so they check only the order of the phases, the step
+                                  count and the invariants, and they do not cover N.
 === ============================= =================================================================
 
 1.2 Targets and sign-off steps
