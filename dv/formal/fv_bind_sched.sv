@@ -6,23 +6,11 @@
 // starts with byte 0. Tags and data repeat in a long test, so a later match
 // restarts the count, which can only shorten it.
 
-// Bound past the age cap from the scheduling rules, for the reset timing
-// table (68 tCK a piece miss, 58 a write miss), the reset SCHED_AGE of 256
-// and all-bank refresh with postpone and pull-in limits of 8 (297 tCK a
-// REFAB, 1560 cycles a tREFI). The refresh count is iterated to its fixed
-// point, which three steps reach for every tested build.
-`define FV_SCHED_BASE (256 + ((RQ_DEPTH + 1) * 68 + WQ_DEPTH * 58 + 1) / 2 + 8 + 8 * WQ_DEPTH)
-`define FV_SCHED_REFS(B) ((B) / 1560 + 1 + 16)
-`define FV_SCHED_WITH(N) (`FV_SCHED_BASE + ((N) * 297 + 1) / 2)
-
 bind evn_sched fv_sched_sva #(
     .NUM_BANKS(NUM_BANKS),
     .RQ_DEPTH(RQ_DEPTH),
     .WQ_DEPTH(WQ_DEPTH),
-    .CAP_BOUND(
-    `FV_SCHED_WITH(`FV_SCHED_REFS(
-                   `FV_SCHED_WITH(`FV_SCHED_REFS(`FV_SCHED_WITH(`FV_SCHED_REFS(`FV_SCHED_BASE))))))
-    - 256),
+    .RESET_TIMING(1'b1),
     .TAG_ENTRIES(1024),
     .HOLD_SLACK(3)
 ) u_fv_sched (
@@ -82,7 +70,3 @@ bind evn_sched fv_sched_sva #(
     .i_rdy_wr      (i_rdy_wr),
     .i_stalled     (~|(i_rdy_act | i_rdy_pre | i_rdy_rd | i_rdy_wr))
 );
-
-`undef FV_SCHED_BASE
-`undef FV_SCHED_REFS
-`undef FV_SCHED_WITH

@@ -5,22 +5,23 @@
 module fv_sched_sva
   import evn_pkg::*;
 #(
-    parameter int       NUM_BANKS   = 16,
-    parameter int       RQ_DEPTH    = 64,
-    parameter int       WQ_DEPTH    = 64,
-    parameter int       CAP_BOUND   = 64,
-    parameter int       TAG_ENTRIES = 1024,
-    parameter int       HOLD_SLACK  = 3,
-    parameter int       OPEN_BOUND  = 1024,
-    parameter int       SHUT_BOUND  = 1024,
-    parameter int       HIT_BOUND   = 1024,
-    parameter int       RUN_BOUND   = 1024,
-    parameter int       CAP_MAX     = 65535,
-    parameter int       OFFER_BOUND = 4,
-    parameter int       SR_EXIT     = 293,
-    parameter int       PD_EXIT     = 3,
-    parameter int       BURSTS_MAX  = MAX_REC_BURSTS,
-    parameter bit [5:0] CHECKS      = 6'b111111
+    parameter int       NUM_BANKS    = 16,
+    parameter int       RQ_DEPTH     = 64,
+    parameter int       WQ_DEPTH     = 64,
+    parameter int       CAP_BOUND    = 64,
+    parameter bit       RESET_TIMING = 1'b0,
+    parameter int       TAG_ENTRIES  = 1024,
+    parameter int       HOLD_SLACK   = 3,
+    parameter int       OPEN_BOUND   = 1024,
+    parameter int       SHUT_BOUND   = 1024,
+    parameter int       HIT_BOUND    = 1024,
+    parameter int       RUN_BOUND    = 1024,
+    parameter int       CAP_MAX      = 65535,
+    parameter int       OFFER_BOUND  = 4,
+    parameter int       SR_EXIT      = 293,
+    parameter int       PD_EXIT      = 3,
+    parameter int       BURSTS_MAX   = MAX_REC_BURSTS,
+    parameter bit [5:0] CHECKS       = 6'b111111
 ) (
     input logic                              i_clk,
     input logic                              i_rst_n,
@@ -81,7 +82,29 @@ module fv_sched_sva
     input logic                                                 i_stalled
 );
 
-  localparam int WAIT_W = $clog2(CAP_MAX + CAP_BOUND + 1) + 1;
+  // ==========================================================================
+  // Bound past the age cap
+  // ==========================================================================
+  // With RESET_TIMING the bound comes from the scheduling rules for the reset
+  // timing table (68 tCK a piece miss, 58 a write miss), the reset SCHED_AGE
+  // of 256 and all-bank refresh with postpone and pull-in limits of 8 (297 tCK
+  // a REFAB, 1560 cycles a tREFI). The refreshes that fall in the wait lengthen
+  // it, so their count is iterated to its fixed point.
+  function automatic int reset_timing_bound(input int rq_depth, input int wq_depth);
+    int base;
+    int bound;
+    int last;
+    base  = 256 + ((rq_depth + 1) * 68 + wq_depth * 58 + 1) / 2 + 8 + 8 * wq_depth;
+    bound = base;
+    do begin
+      last  = bound;
+      bound = base + ((last / 1560 + 1 + 16) * 297 + 1) / 2;
+    end while (bound != last);
+    return bound - 256;
+  endfunction
+
+  localparam int BOUND = RESET_TIMING ? reset_timing_bound(RQ_DEPTH, WQ_DEPTH) : CAP_BOUND;
+  localparam int WAIT_W = $clog2(CAP_MAX + BOUND + 1) + 1;
   localparam int BANK_IDX_W = $clog2(NUM_BANKS);
   localparam int BA_USED_W = (BANK_IDX_W > BG_W) ? BANK_IDX_W - BG_W : BANK_IDX_W;
   localparam int ENTRY_W = $clog2(TAG_ENTRIES);
@@ -182,7 +205,7 @@ module fv_sched_sva
     end
   end
 
-  assign rd_late = rd_held_r && 32'(rd_awake_r) >= 32'(i_cfg.age_cap) + CAP_BOUND + 32'(rd_allow_r);
+  assign rd_late = rd_held_r && 32'(rd_awake_r) >= 32'(i_cfg.age_cap) + BOUND + 32'(rd_allow_r);
 
   // ==========================================================================
   // Tracked write burst
@@ -229,7 +252,7 @@ module fv_sched_sva
     end
   end
 
-  assign wr_late = wr_held_r && 32'(wr_awake_r) >= 32'(i_cfg.age_cap) + CAP_BOUND + 32'(wr_allow_r);
+  assign wr_late = wr_held_r && 32'(wr_awake_r) >= 32'(i_cfg.age_cap) + BOUND + 32'(wr_allow_r);
 
   // ==========================================================================
   // Hold rule for the tracked read
@@ -905,7 +928,7 @@ module fv_sched_sva
   cp_write_old :
   cover property (@(posedge i_clk) i_rst_n && wr_done_old);
 `else
-  // a request is granted within CAP_BOUND cycles of passing the age cap
+  // a request is granted within BOUND cycles of passing the age cap
   a_read_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) rd_held_r |-> !rd_late);
   a_write_bound :
