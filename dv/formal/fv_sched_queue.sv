@@ -518,6 +518,8 @@ module fv_sched_queue
       .i_hit        (hit),
       .i_dep        (dep),
       .i_elder      (elder),
+      .i_issue      (i_issue),
+      .i_issue_idx  (i_issue_idx),
       .o_col_valid  (col_valid),
       .o_col_idx    (col_idx),
       .o_col_bank   (col_bank),

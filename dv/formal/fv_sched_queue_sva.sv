@@ -49,6 +49,10 @@ module fv_sched_queue_sva
     input logic [  DEPTH-1:0][OTHER_DEPTH-1:0] i_dep,
     input logic [  DEPTH-1:0][      DEPTH-1:0] i_elder,
 
+    // Burst issued from a candidate
+    input logic             i_issue,
+    input logic [IDX_W-1:0] i_issue_idx,
+
     // Candidates
     input logic [3:0]                 o_col_valid,
     input logic [3:0][     IDX_W-1:0] o_col_idx,
@@ -109,10 +113,11 @@ module fv_sched_queue_sva
   // Entry invariants
   // ==========================================================================
   // Valid entries are counted, a read has bursts left, the aged flag follows
-  // the age, the hit flag follows the bank state, a dependency names an older
-  // queued request of the other queue to the same row (a write pushed with a
-  // read counts as older), and entries are ordered by age. A bank group holds at most one piece in progress, and it is a row
-  // hit.
+  // the age, the hit flag follows the bank state, the dependencies name
+  // exactly the older queued requests of the other queue to the same row (a
+  // write pushed with a read counts as older), and entries are ordered by
+  // age. A bank group holds at most one piece in progress, a row hit with no
+  // dependency whose first burst went two cycles or more after its push.
   logic [COUNT_W-1:0] valid_count;
   logic               count_bad;
   logic [  DEPTH-1:0] entry_bad;
@@ -140,7 +145,8 @@ module fv_sched_queue_sva
     for (int e = 0; e < DEPTH; e++) begin
       entry_bad[e] = 1'b0;
       order_bad[e] = 1'b0;
-      run_bad[e]   = !WRITE && i_valid[e] && i_started[e] && !i_hit[e];
+      run_bad[e] = !WRITE && i_valid[e] && i_started[e]
+                   && (!i_hit[e] || (|i_dep[e]) || (i_age[e] < AGE_W'(2)));
       if (i_valid[e]) begin
         entry_bad[e] |= !WRITE && (i_left[e] == '0);
         entry_bad[e] |= !cap_moved_r[e] && (i_age_cap == cap_r)
@@ -154,6 +160,10 @@ module fv_sched_queue_sva
                           && !(WRITE ? ((i_other_age[o] > i_age[e])
                                         || ((i_other_age[o] == '1) && (i_age[e] == '1)))
                                      : (i_other_age[o] >= i_age[e]));
+          entry_bad[e] |= !i_dep[e][o] && i_other_valid[o] && (i_other_bank[o] == i_bank[e])
+                          && (i_other_row[o] == i_row[e])
+                          && ((i_other_age[o] > i_age[e])
+                              || (!WRITE && (i_other_age[o] == i_age[e]) && (i_age[e] != '1)));
         end
         for (int j = 0; j < DEPTH; j++) begin
           if (j != e && i_valid[j] && i_elder[e][j]) begin
@@ -300,6 +310,74 @@ module fv_sched_queue_sva
     exp_row_age_r     <= exp_row_age;
   end
 
+  // ==========================================================================
+  // Candidates against the entries
+  // ==========================================================================
+  // The candidate registers hold entries as they were a cycle ago. Each
+  // still names its entry, one cycle older with the same bank and bursts,
+  // unless its burst issued in that cycle, and a piece in progress is its
+  // group's column candidate. Unlike cand, this holds in the state alone, so
+  // an induction step cannot start from candidates no queue could form.
+  logic             issue_r;
+  logic [IDX_W-1:0] issue_idx_r;
+  logic [      3:0] stale;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      issue_r     <= 1'b0;
+      issue_idx_r <= '0;
+    end else begin
+      issue_r     <= i_issue;
+      issue_idx_r <= i_issue_idx;
+    end
+  end
+
+  always_comb begin
+    for (int g = 0; g < 4; g++) begin
+      logic [IDX_W-1:0] idx;
+      logic             just;
+      logic             row_found;
+      idx = o_col_idx[g];
+      just = issue_r && (issue_idx_r == idx);
+      stale[g] = 1'b0;
+      if (o_col_valid[g]) begin
+        if (WRITE) begin
+          stale[g] = just ? i_valid[idx] : !i_valid[idx];
+        end else if (just) begin
+          stale[g] = (o_col_left[g] == NBURST_W'(1)) ? i_valid[idx]
+              : !(i_valid[idx] && i_started[idx] && (i_left[idx] == o_col_left[g] - 1'b1));
+        end else begin
+          stale[g] = !i_valid[idx] || (i_left[idx] != o_col_left[g])
+                     || (i_started[idx] != o_col_started[g]);
+        end
+        if (i_valid[idx]) begin
+          stale[g] |= i_bank[idx] != o_col_bank[g];
+          stale[g] |= (o_col_age[g] != '1) ? (i_age[idx] != o_col_age[g] + 1'b1)
+              : !((i_age[idx] == '1) || (!WRITE && o_col_started[g]));
+          stale[g] |= (i_age_cap == cap_r) && (o_col_age[g] != '1)
+                      && (o_col_over[g] != ((o_col_age[g] > i_age_cap) || (i_age_cap == '0)));
+        end
+      end
+      row_found = 1'b0;
+      for (int e = 0; e < DEPTH; e++) begin
+        row_found |= (i_valid[e] || (issue_r && (issue_idx_r == IDX_W'(e))))
+                     && (i_bank[e] == o_row_bank[g]) && (i_row[e] == o_row_row[g])
+                     && ((o_row_age[g] != '1) ? (i_age[e] == o_row_age[g] + 1'b1)
+                                              : (i_age[e] == '1));
+      end
+      stale[g] |= o_row_valid[g] && !row_found;
+    end
+
+    // A piece in progress is always its bank group's column candidate
+    for (int e = 0; e < DEPTH; e++) begin
+      logic [BG_W-1:0] group;
+      group = group_of(i_bank[e]);
+      if (!WRITE && i_valid[e] && i_started[e] && !(issue_r && (issue_idx_r == IDX_W'(e)))) begin
+        stale[group] |= !o_col_valid[group] || (o_col_idx[group] != IDX_W'(e));
+      end
+    end
+  end
+
   logic [3:0] cand_bad;
 
   always_comb begin
@@ -334,6 +412,8 @@ module fv_sched_queue_sva
   assert property (@(posedge i_clk) !i_rst_n || order_bad == '0);
   ap_cand :
   assert property (@(posedge i_clk) !i_rst_n || cand_bad == '0);
+  ap_picked :
+  assert property (@(posedge i_clk) !i_rst_n || stale == '0);
 `else
   // entries are counted, flagged and ordered by age
   a_count :
@@ -348,6 +428,10 @@ module fv_sched_queue_sva
   // each bank group's candidates are its oldest eligible entries
   a_cand :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) cand_bad == '0);
+
+  // candidates still match their entries one cycle on
+  a_picked :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) stale == '0);
 `endif
 
 endmodule
