@@ -27,31 +27,58 @@ module fv_sched_env
     output sched_cfg_t o_cfg,
     output rd_piece_t  o_rd,
     output wr_burst_t  o_wr,
-    output logic       o_started,
-
-    // Scheduler state
-    input logic                                 i_rd_credit,
-    input logic                                 i_wr_credit,
-    input logic [ RQ_CNT_W-1:0]                 i_rq_count,
-    input logic [ WQ_CNT_W-1:0]                 i_wq_count,
-    input logic [NUM_BANKS-1:0][     ROW_W-1:0] i_open_row,
-    input logic [ RQ_DEPTH-1:0]                 i_rq_valid,
-    input logic [ RQ_DEPTH-1:0][BANK_IDX_W-1:0] i_rq_bank,
-    input logic [ RQ_DEPTH-1:0][ NUM_BANKS-1:0] i_rq_bank_hot,
-    input logic [ RQ_DEPTH-1:0][     ROW_W-1:0] i_rq_row,
-    input logic [ RQ_DEPTH-1:0][  NBURST_W-1:0] i_rq_left,
-    input logic [ RQ_DEPTH-1:0][     AGE_W-1:0] i_rq_age,
-    input logic [ RQ_DEPTH-1:0][  RQ_DEPTH-1:0] i_rq_elder,
-    input logic [ WQ_DEPTH-1:0]                 i_wq_valid,
-    input logic [ WQ_DEPTH-1:0][BANK_IDX_W-1:0] i_wq_bank,
-    input logic [ WQ_DEPTH-1:0][ NUM_BANKS-1:0] i_wq_bank_hot,
-    input logic [ WQ_DEPTH-1:0][     ROW_W-1:0] i_wq_row,
-    input logic [ WQ_DEPTH-1:0][     AGE_W-1:0] i_wq_age,
-    input logic [ WQ_DEPTH-1:0][  WQ_DEPTH-1:0] i_wq_elder
+    output logic       o_started
 );
 
   localparam int CAP_W = $clog2(CAP_MAX + 1);
   localparam int COUNT_W = $clog2(COUNT_MAX + 1);
+
+  // ==========================================================================
+  // Scheduler state
+  // ==========================================================================
+  // Read from the harness's scheduler instance, which every harness that
+  // takes this environment names u_sched
+  logic                                 rd_credit;
+  logic                                 wr_credit;
+  logic [ RQ_CNT_W-1:0]                 rq_count;
+  logic [ WQ_CNT_W-1:0]                 wq_count;
+  logic [NUM_BANKS-1:0]                 open;
+  logic [NUM_BANKS-1:0][     ROW_W-1:0] open_row;
+  logic [ RQ_DEPTH-1:0]                 rq_valid;
+  logic [ RQ_DEPTH-1:0][BANK_IDX_W-1:0] rq_bank;
+  logic [ RQ_DEPTH-1:0][ NUM_BANKS-1:0] rq_bank_hot;
+  logic [ RQ_DEPTH-1:0][     ROW_W-1:0] rq_row;
+  logic [ RQ_DEPTH-1:0][  NBURST_W-1:0] rq_left;
+  logic [ RQ_DEPTH-1:0][     AGE_W-1:0] rq_age;
+  logic [ RQ_DEPTH-1:0][  RQ_DEPTH-1:0] rq_elder;
+  logic [ WQ_DEPTH-1:0]                 wq_valid;
+  logic [ WQ_DEPTH-1:0][BANK_IDX_W-1:0] wq_bank;
+  logic [ WQ_DEPTH-1:0][ NUM_BANKS-1:0] wq_bank_hot;
+  logic [ WQ_DEPTH-1:0][     ROW_W-1:0] wq_row;
+  logic [ WQ_DEPTH-1:0]                 wq_hit;
+  logic [ WQ_DEPTH-1:0][     AGE_W-1:0] wq_age;
+  logic [ WQ_DEPTH-1:0][  WQ_DEPTH-1:0] wq_elder;
+
+  assign rd_credit   = u_sched.o_rd_credit;
+  assign wr_credit   = u_sched.o_wr_credit;
+  assign rq_count    = u_sched.rq_count;
+  assign wq_count    = u_sched.wq_count;
+  assign open        = u_sched.open;
+  assign open_row    = u_sched.u_bank.row_r;
+  assign rq_valid    = u_sched.rq_valid;
+  assign rq_bank     = u_sched.u_rdq.bank_r;
+  assign rq_bank_hot = u_sched.u_rdq.bank_hot_r;
+  assign rq_row      = u_sched.rq_row;
+  assign rq_left     = u_sched.u_rdq.left_r;
+  assign rq_age      = u_sched.rq_age;
+  assign rq_elder    = u_sched.u_rdq.elder;
+  assign wq_valid    = u_sched.wq_valid;
+  assign wq_bank     = u_sched.u_wrq.bank_r;
+  assign wq_bank_hot = u_sched.u_wrq.bank_hot_r;
+  assign wq_row      = u_sched.wq_row;
+  assign wq_hit      = u_sched.u_wrq.hit_r;
+  assign wq_age      = u_sched.u_wrq.age_r;
+  assign wq_elder    = u_sched.u_wrq.elder;
 
   // ==========================================================================
   // Reset and configuration
@@ -97,8 +124,8 @@ module fv_sched_env
       rd_credits_r <= RQ_CNT_W'(RQ_DEPTH);
       wr_credits_r <= WQ_CNT_W'(WQ_DEPTH);
     end else begin
-      rd_credits_r <= rd_credits_r - RQ_CNT_W'(i_rd_valid) + RQ_CNT_W'(i_rd_credit);
-      wr_credits_r <= wr_credits_r - WQ_CNT_W'(i_wr_valid) + WQ_CNT_W'(i_wr_credit);
+      rd_credits_r <= rd_credits_r - RQ_CNT_W'(i_rd_valid) + RQ_CNT_W'(rd_credit);
+      wr_credits_r <= wr_credits_r - WQ_CNT_W'(i_wr_valid) + WQ_CNT_W'(wr_credit);
     end
   end
 
@@ -130,31 +157,32 @@ module fv_sched_env
   // ==========================================================================
   // Credits held, queued and in flight add up to the queue depth, the queue
   // counts match the valid entries, queue entries hold only the banks, rows
-  // and burst counts pushed, and each entry's one-hot bank copy matches its
-  // bank
+  // and burst counts pushed, each entry's one-hot bank copy matches its
+  // bank, and write hit flags follow the bank state
   logic        env_ok;
   int unsigned rq_valid_count;
   int unsigned wq_valid_count;
 
   always_comb begin
-    rq_valid_count = $countones(i_rq_valid);
-    wq_valid_count = $countones(i_wq_valid);
-    env_ok = (32'(rd_credits_r) + 32'(i_rq_count) + 32'(i_rd_credit) == RQ_DEPTH)
-             && (32'(wr_credits_r) + 32'(i_wq_count) + 32'(i_wr_credit) == WQ_DEPTH)
-             && (rq_valid_count == 32'(i_rq_count))
-             && (wq_valid_count == 32'(i_wq_count));
+    rq_valid_count = $countones(rq_valid);
+    wq_valid_count = $countones(wq_valid);
+    env_ok = (32'(rd_credits_r) + 32'(rq_count) + 32'(rd_credit) == RQ_DEPTH)
+             && (32'(wr_credits_r) + 32'(wq_count) + 32'(wr_credit) == WQ_DEPTH)
+             && (rq_valid_count == 32'(rq_count))
+             && (wq_valid_count == 32'(wq_count));
     for (int b = 0; b < NUM_BANKS; b++) begin
-      env_ok &= i_open_row[b] <= ROW_W'(1);
+      env_ok &= open_row[b] <= ROW_W'(1);
     end
     for (int e = 0; e < RQ_DEPTH; e++) begin
-      env_ok &= !i_rq_valid[e] || i_rq_row[e] <= ROW_W'(1);
-      env_ok &= !i_rq_valid[e] || 32'(i_rq_left[e]) <= COUNT_MAX;
-      env_ok &= !i_rq_valid[e] || i_rq_left[e] != '0;
-      env_ok &= !i_rq_valid[e] || i_rq_bank_hot[e] == NUM_BANKS'(1) << i_rq_bank[e];
+      env_ok &= !rq_valid[e] || rq_row[e] <= ROW_W'(1);
+      env_ok &= !rq_valid[e] || 32'(rq_left[e]) <= COUNT_MAX;
+      env_ok &= !rq_valid[e] || rq_left[e] != '0;
+      env_ok &= !rq_valid[e] || rq_bank_hot[e] == NUM_BANKS'(1) << rq_bank[e];
     end
     for (int e = 0; e < WQ_DEPTH; e++) begin
-      env_ok &= !i_wq_valid[e] || i_wq_row[e] <= ROW_W'(1);
-      env_ok &= !i_wq_valid[e] || i_wq_bank_hot[e] == NUM_BANKS'(1) << i_wq_bank[e];
+      env_ok &= !wq_valid[e] || wq_row[e] <= ROW_W'(1);
+      env_ok &= !wq_valid[e] || wq_hit[e] == (open[wq_bank[e]] && open_row[wq_bank[e]] == wq_row[e]);
+      env_ok &= !wq_valid[e] || wq_bank_hot[e] == NUM_BANKS'(1) << wq_bank[e];
     end
   end
 
@@ -169,24 +197,24 @@ module fv_sched_env
     order_ok = 1'b1;
     for (int i = 0; i < RQ_DEPTH; i++) begin
       for (int j = 0; j < RQ_DEPTH; j++) begin
-        if (i_rq_elder[i][j] && i_rq_valid[i] && i_rq_valid[j]) begin
-          order_ok &= (i_rq_age[j] > i_rq_age[i]) || (i_rq_age[i] == '1 && i_rq_age[j] == '1);
+        if (rq_elder[i][j] && rq_valid[i] && rq_valid[j]) begin
+          order_ok &= (rq_age[j] > rq_age[i]) || (rq_age[i] == '1 && rq_age[j] == '1);
         end
         for (int k = 0; k < RQ_DEPTH; k++) begin
-          if (i_rq_elder[i][j] && i_rq_elder[j][k]) begin
-            order_ok &= i_rq_elder[i][k];
+          if (rq_elder[i][j] && rq_elder[j][k]) begin
+            order_ok &= rq_elder[i][k];
           end
         end
       end
     end
     for (int i = 0; i < WQ_DEPTH; i++) begin
       for (int j = 0; j < WQ_DEPTH; j++) begin
-        if (i_wq_elder[i][j] && i_wq_valid[i] && i_wq_valid[j]) begin
-          order_ok &= (i_wq_age[j] > i_wq_age[i]) || (i_wq_age[i] == '1 && i_wq_age[j] == '1);
+        if (wq_elder[i][j] && wq_valid[i] && wq_valid[j]) begin
+          order_ok &= (wq_age[j] > wq_age[i]) || (wq_age[i] == '1 && wq_age[j] == '1);
         end
         for (int k = 0; k < WQ_DEPTH; k++) begin
-          if (i_wq_elder[i][j] && i_wq_elder[j][k]) begin
-            order_ok &= i_wq_elder[i][k];
+          if (wq_elder[i][j] && wq_elder[j][k]) begin
+            order_ok &= wq_elder[i][k];
           end
         end
       end
@@ -195,5 +223,50 @@ module fv_sched_env
 
   ap_order :
   assert property (@(posedge i_clk) !i_rst_n || order_ok);
+
+  // ==========================================================================
+  // Commands of the last cycle
+  // ==========================================================================
+  // The bank state holds the last cycle's grants, the column command in slot
+  // 0 and the row command in slot 1, until it applies them. The column
+  // command went to an open bank and the row command was an ACT to a closed
+  // bank or a PRE to an open one, never to the column command's bank. Slot 0
+  // is the pick stage's last grant, and the touched mask holds both banks.
+  logic                 issue_ok;
+  logic [NUM_BANKS-1:0] change;
+
+  always_comb begin
+    issue_ok = 1'b1;
+    change   = '0;
+    for (int s = 0; s < 2; s++) begin
+      phy_cmd_t                  cmd;
+      logic     [BANK_IDX_W-1:0] bank;
+      cmd  = u_sched.u_bank.issue_r[s];
+      bank = u_sched.u_bank.slot_bank[s];
+      if (u_sched.u_bank.issue_valid_r[s]) begin
+        if (s == 0) begin
+          issue_ok &= (cmd.cmd inside {CMD_RD, CMD_WR}) && u_sched.u_bank.open_r[bank];
+        end else begin
+          issue_ok &= (cmd.cmd == CMD_ACT) ? !u_sched.u_bank.open_r[bank]
+              : ((cmd.cmd == CMD_PRE) && u_sched.u_bank.open_r[bank]);
+        end
+        if ((cmd.cmd inside {CMD_ACT, CMD_PRE}) || cmd.ap) begin
+          change[bank] = 1'b1;
+        end
+      end
+    end
+    if (u_sched.u_bank.issue_valid_r == 2'b11) begin
+      issue_ok &= u_sched.u_bank.slot_bank[0] != u_sched.u_bank.slot_bank[1];
+    end
+    issue_ok &= u_sched.u_bank.change_r == change;
+    issue_ok &= u_sched.u_pick.last_valid_r == u_sched.u_bank.issue_valid_r[0];
+    if (u_sched.u_pick.last_valid_r) begin
+      issue_ok &= (u_sched.u_pick.last_bank_r == u_sched.u_bank.slot_bank[0])
+                  && (u_sched.u_pick.last_wr_r == (u_sched.u_bank.issue_r[0].cmd == CMD_WR));
+    end
+  end
+
+  ap_issue :
+  assert property (@(posedge i_clk) !i_rst_n || issue_ok);
 
 endmodule
