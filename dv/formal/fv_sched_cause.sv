@@ -92,7 +92,8 @@ module fv_sched_cause
 
   fv_sched_open_sva #(
       .NUM_BANKS(NUM_BANKS),
-      .RQ_DEPTH (RQ_DEPTH)
+      .RQ_DEPTH (RQ_DEPTH),
+      .WQ_DEPTH (WQ_DEPTH)
   ) u_check (
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
@@ -101,15 +102,25 @@ module fv_sched_cause
       .i_rq_bank     (u_sched.rq_bank),
       .i_rq_row      (u_sched.rq_row),
       .i_rq_hit      (u_sched.u_rdq.hit_r),
+      .i_rq_age      (u_sched.rq_age),
+      .i_wq_valid    (u_sched.wq_valid),
+      .i_wq_bank     (u_sched.wq_bank),
+      .i_wq_age      (u_sched.u_wrq.age_r),
       .i_act_valid   (u_sched.act_valid),
       .i_act_bank    (u_sched.act_bank),
       .i_close       (u_sched.close),
       .i_open        (u_sched.open),
       .i_open_row    (u_sched.u_bank.row_r),
+      .i_busy        (u_sched.busy_r),
+      .i_last_valid  (u_sched.u_pick.last_valid_r),
+      .i_last_wr     (u_sched.u_pick.last_wr_r),
+      .i_last_idx    (u_sched.u_pick.last_idx_r),
+      .i_last_bank   (u_sched.u_pick.last_bank_r),
       .i_rd_head     (u_sched.rd_head_r),
       .i_wr_head     (u_sched.wr_head_r),
       .i_left        (u_sched.left_r),
       .i_rd_seen     (u_sched.rd_seen_r),
+      .i_reads_held  (u_sched.reads_held),
       .i_rq_pending  (u_sched.rq_pending),
       .i_wq_pending  (u_sched.wq_pending),
       .i_rq_first_age(u_sched.rq_first_age),
@@ -191,6 +202,8 @@ module fv_sched_cause
       .i_hit        (u_sched.u_rdq.hit_r),
       .i_dep        (u_sched.u_rdq.dep_r),
       .i_elder      (u_sched.u_rdq.elder),
+      .i_issue      (u_sched.rd_issue),
+      .i_issue_idx  (u_sched.rd_issue_idx),
       .o_col_valid  (u_sched.u_rdq.o_col_valid),
       .o_col_idx    (u_sched.u_rdq.o_col_idx),
       .o_col_bank   (u_sched.u_rdq.o_col_bank),
@@ -240,6 +253,8 @@ module fv_sched_cause
       .i_hit        (u_sched.u_wrq.hit_r),
       .i_dep        (u_sched.u_wrq.dep_r),
       .i_elder      (u_sched.u_wrq.elder),
+      .i_issue      (u_sched.wr_issue),
+      .i_issue_idx  (u_sched.wr_read_idx),
       .o_col_valid  (u_sched.u_wrq.o_col_valid),
       .o_col_idx    (u_sched.u_wrq.o_col_idx),
       .o_col_bank   (u_sched.u_wrq.o_col_bank),
@@ -283,35 +298,17 @@ module fv_sched_cause
       .CAP_MAX  (CAP_MAX),
       .COUNT_MAX(COUNT_MAX)
   ) u_env (
-      .i_clk        (i_clk),
-      .i_rst_n      (i_rst_n),
-      .i_cfg        (i_cfg),
-      .i_rd_valid   (i_rd_valid),
-      .i_rd         (i_rd),
-      .i_wr_valid   (i_wr_valid),
-      .i_wr         (i_wr),
-      .o_cfg        (cfg),
-      .o_rd         (rd),
-      .o_wr         (wr),
-      .o_started    (started),
-      .i_rd_credit  (rd_credit),
-      .i_wr_credit  (wr_credit),
-      .i_rq_count   (u_sched.rq_count),
-      .i_wq_count   (u_sched.wq_count),
-      .i_open_row   (u_sched.u_bank.row_r),
-      .i_rq_valid   (u_sched.rq_valid),
-      .i_rq_bank    (u_sched.u_rdq.bank_r),
-      .i_rq_bank_hot(u_sched.u_rdq.bank_hot_r),
-      .i_rq_row     (u_sched.rq_row),
-      .i_rq_left    (u_sched.u_rdq.left_r),
-      .i_rq_age     (u_sched.rq_age),
-      .i_rq_elder   (u_sched.u_rdq.elder),
-      .i_wq_valid   (u_sched.wq_valid),
-      .i_wq_bank    (u_sched.u_wrq.bank_r),
-      .i_wq_bank_hot(u_sched.u_wrq.bank_hot_r),
-      .i_wq_row     (u_sched.wq_row),
-      .i_wq_age     (u_sched.u_wrq.age_r),
-      .i_wq_elder   (u_sched.u_wrq.elder)
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_cfg     (i_cfg),
+      .i_rd_valid(i_rd_valid),
+      .i_rd      (i_rd),
+      .i_wr_valid(i_wr_valid),
+      .i_wr      (i_wr),
+      .o_cfg     (cfg),
+      .o_rd      (rd),
+      .o_wr      (wr),
+      .o_started (started)
   );
 
   // A piece in progress has one burst left
@@ -349,23 +346,6 @@ module fv_sched_cause
     end
   end
 
-  // Write hit flags follow the bank state
-  logic wq_hit_ok;
-
-  always_comb begin
-    wq_hit_ok = 1'b1;
-    for (int w = 0; w < WQ_DEPTH; w++) begin
-      if (u_sched.wq_valid[w]) begin
-        wq_hit_ok &= u_sched.u_wrq.hit_r[w]
-                     == (u_sched.open[u_sched.wq_bank[w]]
-                         && u_sched.u_bank.row_r[u_sched.wq_bank[w]] == u_sched.wq_row[w]);
-      end
-    end
-  end
-
-  ap_wq_hit :
-  assert property (@(posedge i_clk) !i_rst_n || wq_hit_ok);
-
   ap_dep :
   assert property (@(posedge i_clk) !i_rst_n || dep_ok);
 
@@ -391,6 +371,75 @@ module fv_sched_cause
 
   ap_conflict :
   assert property (@(posedge i_clk) !i_rst_n || conflict_ok);
+
+  // The queue checkers' last issue is the pick stage's last grant
+  logic last_ok;
+
+  always_comb begin
+    last_ok = (u_rd_queue.issue_r == (u_sched.u_pick.last_valid_r && !u_sched.u_pick.last_wr_r))
+              && (u_wr_queue.issue_r == (u_sched.u_pick.last_valid_r && u_sched.u_pick.last_wr_r));
+    if (u_rd_queue.issue_r) begin
+      last_ok &= (u_sched.u_pick.last_idx_r == u_rd_queue.issue_idx_r)
+                 && (u_sched.u_pick.last_bank_r == u_sched.rq_bank[u_rd_queue.issue_idx_r]);
+    end
+    if (u_wr_queue.issue_r) begin
+      last_ok &= (u_sched.u_pick.last_idx_r == u_wr_queue.issue_idx_r)
+                 && (u_sched.u_pick.last_bank_r == u_sched.wq_bank[u_wr_queue.issue_idx_r]);
+    end
+  end
+
+  ap_last :
+  assert property (@(posedge i_clk) !i_rst_n || last_ok);
+
+  // The configuration is constant, so the queue checkers' copies of the age
+  // cap never moved for a queued entry
+  ap_cap :
+  assert property (@(posedge i_clk) !i_rst_n
+    || (u_rd_queue.cap_r == cfg.age_cap && (u_rd_queue.cap_moved_r & u_sched.rq_valid) == '0
+        && u_wr_queue.cap_r == cfg.age_cap && (u_wr_queue.cap_moved_r & u_sched.wq_valid) == '0));
+
+  // The checker's oldest request of the last cycle is still the oldest while
+  // it is queued, and its phase of the last cycle follows from the bank
+  // state that the queues saw then, which the bank state holds now. No
+  // refresh acts, so no cycle is loud.
+  logic       prev_ok;
+  logic       prev_wr;
+  logic [1:0] prev_idx;
+  logic       prev_queued;
+  logic       prev_started;
+  logic       prev_bank;
+  logic       prev_row;
+  logic [1:0] prev_phase;
+
+  always_comb begin
+    prev_wr = u_cause.old_id_r >= RQ_DEPTH;
+    prev_idx = 2'(u_cause.old_id_r);
+    prev_queued  = u_cause.old_valid_r
+                   && (prev_wr ? u_sched.wq_valid[prev_idx] : u_sched.rq_valid[prev_idx]);
+    prev_started = !prev_wr && u_sched.rq_started[prev_idx]
+                   && !(u_sched.u_pick.last_valid_r && !u_sched.u_pick.last_wr_r
+                        && u_sched.u_pick.last_idx_r == prev_idx);
+    prev_bank = prev_wr ? u_sched.wq_bank[prev_idx] : u_sched.rq_bank[prev_idx];
+    prev_row = prev_wr ? u_sched.wq_row[prev_idx][0] : u_sched.rq_row[prev_idx][0];
+    if (prev_started) begin
+      prev_phase = 2'd3;
+    end else if (!u_sched.u_bank.open_r[prev_bank]) begin
+      prev_phase = 2'd1;
+    end else if (u_sched.u_bank.row_r[prev_bank][0] == prev_row) begin
+      prev_phase = 2'd2;
+    end else begin
+      prev_phase = 2'd0;
+    end
+    prev_ok = u_cause.loud_r == '0;
+    if (prev_queued
+        && (prev_wr ? u_sched.u_wrq.age_r[prev_idx] : u_sched.rq_age[prev_idx]) != '1) begin
+      prev_ok &= u_cause.old_valid && (u_cause.old_id == u_cause.old_id_r)
+                 && (u_cause.phase_r == prev_phase);
+    end
+  end
+
+  ap_prev :
+  assert property (@(posedge i_clk) !i_rst_n || prev_ok);
 
   // The checker's settle count stays within its bound
   ap_settle :
