@@ -39,20 +39,24 @@ No. Test or proof                 Reason and state
                                   formal, fv_sched_* and fv_cmdarb). They compose into N = 714
                                   cycles past the cap without refresh, but one link has no proof.
                                   The bound of 3 commands of other requests that delay the oldest
-                                  request in one phase is checked from reset for 11 steps only
+                                  request in one phase is checked from reset for 16 steps only
                                   (fv_sched_cause-bmc), and its 8-step induction
-                                  (fv_sched_cause-prove) fails from candidate registers that no
-                                  earlier step constrains, after eleven attempts with invariants
-                                  added from each counterexample. An induction trace shows 3 such
+                                  (fv_sched_cause-prove) fails after eleven earlier attempts and
+                                  twelve more that added facts of the present state to the queue,
+                                  open-bank and causes harnesses. In the first cycle of the last
+                                  failing step the oldest request's bank group has a younger
+                                  candidate, formed from drain, conflict and head state of the
+                                  cycle before that no such fact fixes, and the count does not
+                                  hold the causes before the step. An induction trace shows 3 such
                                   commands, so the earlier 2 and N = 562 are withdrawn. No bounded
-                                  run of the whole scheduler reaches N, and the deepest passed 12
-                                  steps in 5 minutes. The five fv_sched runs fail as before: base
+                                  run of the whole scheduler reaches N, and the deepest is that of
+                                  16 steps. The five fv_sched runs fail as before: base
                                   cases pass, and induction steps fail or are undecided from states
                                   not traced back to reset. Every piece runs as a concurrent
                                   assertion in make test, the causes per phase only in
-                                  top_fallback_age_cause. fv_sched_cause-bmc needs about 75 s of
-                                  solver time. It took up to 570 s of wall time at a load average
-                                  of 45 to 80, so its limit is 900 s.
+                                  top_fallback_age_cause. fv_sched_cause-bmc checks the cause
+                                  property alone and took 112 s at a load average of about 40, so
+                                  its limit is 300 s.
 === ============================= =================================================================
 
 1.2 Targets and sign-off steps
