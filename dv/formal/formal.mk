@@ -5,7 +5,7 @@
 FORMAL_DIR   := dv/formal
 FORMAL_OUT   := $(abspath $(BUILD))/formal
 FORMAL_JOBS  ?= 3
-FORMAL_LIMIT ?= 960
+FORMAL_LIMIT ?= 420
 # Longest runs first, as last measured, so the short ones fill in beside them
 FORMAL_RUNS  := fv_rob-prove fv_refresh-power_per_bank fv_sched_cause-bmc \
                 fv_sched-bmc_high fv_sched-bmc_low fv_sched-prove_read \
