@@ -49,7 +49,10 @@ No. Test or proof                 Reason and state
                                   candidate, formed from drain, conflict and head state of the
                                   cycle before that no such fact fixes, and the count does not
                                   hold the causes before the step. An induction trace shows 3 such
-                                  commands, so the earlier 2 and N = 562 are withdrawn. No bounded
+                                  commands, so the earlier 2 and N = 562 are withdrawn. A
+                                  10-step induction trace from a state now excluded had four, from
+                                  a piece picked in the last cycle of a drain hold, and whether
+                                  another state leads there was not settled. No bounded
                                   run of the whole scheduler reaches N, and the deepest is that of
                                   16 steps. The five fv_sched runs fail as before: base
                                   cases pass, and induction steps fail or are undecided from states
