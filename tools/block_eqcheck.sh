@@ -9,11 +9,15 @@
 # active-low reset, held for one edge, after which the designs are compared;
 # without it the netlist must match from every power-up state. EQCHECK_X=any
 # lets an x of the RTL (a read past the end of an array) match any value.
+# EQCHECK_UNSET=paired compares both designs after that reset (mode reset,
+# unset_registers: coupled). A register that the reset leaves unset then
+# powers up equal to its partner in the other design, and one without a
+# partner must never show at an output or a macro pin.
 # EQCHECK_BOXES names modules laid out as hard blocks, which both designs keep
 # as black boxes and compare at their pins.
 # EQCHECK_BUDGET_S caps the run's wall time (1800 s by default, since the
 # channel was left undecided at 900 s on a loaded machine and proved in
-# about 630 s of a longer run).
+# about 630 s of a longer run). EQCHECK_THREADS sets its threads (4).
 
 set -u -o pipefail
 
@@ -37,6 +41,21 @@ if [ ! -f "$netlist" ]; then
 fi
 netlist=$(realpath "$netlist")
 file_list=$(realpath "$file_list")
+
+mode=replace
+unset_registers=""
+case ${EQCHECK_UNSET:-} in
+  "") ;;
+  paired) mode=reset; unset_registers=coupled ;;
+  picked) unset_registers=chosen_after_reset ;;
+  *)
+    echo "eqcheck_exit none (unknown EQCHECK_UNSET ${EQCHECK_UNSET})" > "$out_dir/result.rpt"
+    exit 1 ;;
+esac
+if [ -n "$unset_registers" ] && { [ -z "${EQCHECK_RESET:-}" ] || [ "${EQCHECK_X:-}" = any ]; }; then
+  echo "eqcheck_exit none (EQCHECK_UNSET needs EQCHECK_RESET and strict x)" > "$out_dir/result.rpt"
+  exit 1
+fi
 
 expand_list() {
   local line
@@ -88,16 +107,20 @@ input_paths:
 verilog_design1_top: '$top'
 verilog_design2_top: '$top'
 liberty_files: [$lib_list]
-mode: replace
+mode: $mode
 golden_x: $([ "${EQCHECK_X:-}" = any ] && echo dont_care || echo free)
 coarse_cells: true
 clock: ['i_clk']
 budget_wall_s: ${EQCHECK_BUDGET_S:-1800}
+threads: ${EQCHECK_THREADS:-4}
 report_json: 'out/report.json'
 log_file: 'out/eqcheck.log'
 EOF
 if [ -n "${EQCHECK_RESET:-}" ]; then
   printf 'reset: {%s: 0}\nreset_cycles: 1\n' "$EQCHECK_RESET" >> "$out_dir/job.yaml"
+fi
+if [ -n "$unset_registers" ]; then
+  echo "unset_registers: $unset_registers" >> "$out_dir/job.yaml"
 fi
 
 cd "$out_dir" || exit 1
@@ -112,6 +135,9 @@ status=$?
   fi
   if [ "${EQCHECK_X:-}" = any ]; then
     echo "eqcheck_x any"
+  fi
+  if [ -n "${EQCHECK_UNSET:-}" ]; then
+    echo "eqcheck_unset $EQCHECK_UNSET"
   fi
   for box in ${EQCHECK_BOXES:-}; do
     echo "eqcheck_box $box"

@@ -107,12 +107,14 @@ pnr_flow_cmd = $(MAKE) -f $(FLOW_HOME)/Makefile \
                  BLOCK_UTILIZATION=$(5) \
                  OPENROAD_EXE=$(PNR_EXE) NUM_CORES=$(PNR_CORES) $(or $(6),finish)
 
-# $(call block_equiv_cmd,OUT_DIR,NETLIST,FILELIST,TOP,PARAMS[,RESET[,X[,BOXES]]]):
+# $(call block_equiv_cmd,OUT_DIR,NETLIST,FILELIST,TOP,PARAMS[,RESET[,X[,BOXES[,UNSET]]]]):
 # RESET names an active-low reset, and the designs are compared after it.
 # X any lets an x of the RTL match any value of the netlist. BOXES are
-# modules laid out as hard blocks, compared at their pins.
+# modules laid out as hard blocks, compared at their pins. UNSET paired
+# compares both designs after the reset, with each register that the reset
+# leaves unset powering up equal to its partner in the other design.
 block_equiv_cmd = SYNTH_LIBS='$(SYNTH_LIBS)' EQCHECK_RESET='$(6)' EQCHECK_X='$(7)' \
-                  EQCHECK_BOXES='$(strip $(8))' \
+                  EQCHECK_BOXES='$(strip $(8))' EQCHECK_UNSET='$(strip $(9))' \
                   tools/block_eqcheck.sh $(1) $(2) $(3) $(4) $(5)
 
 # $(call pnr_report_cmd,NAME=FOLDER..,OUTPUT)

@@ -45,6 +45,7 @@ RE_RESULT = re.compile(r"^(cells|registers|area) ([0-9.]+)$")
 RE_EQ_EXIT = re.compile(r"^eqcheck_exit ([0-9]+|none)\b.*$")
 RE_EQ_RESET = re.compile(r"^eqcheck_reset (\S+)$")
 RE_EQ_X = re.compile(r"^eqcheck_x any$")
+RE_EQ_UNSET = re.compile(r"^eqcheck_unset (\S+)$")
 RE_EQ_BOX = re.compile(r"^eqcheck_box (\S+)$")
 RE_DRC_VIOLATION = re.compile(r"^violation type: (.+)$")
 RE_DRC_DETAIL = re.compile(r"^\s+srcs:( \S+)*$"
@@ -266,6 +267,7 @@ def summarize(name, folder):
     eq_exit = None
     eq_reset = None
     eq_x_any = False
+    eq_unset = None
     eq_boxes = []
     for line in read_lines(eq_path):
         match = RE_EQ_EXIT.match(line)
@@ -276,6 +278,8 @@ def summarize(name, folder):
             eq_reset = reset_match.group(1)
         elif RE_EQ_X.match(line):
             eq_x_any = True
+        elif RE_EQ_UNSET.match(line):
+            eq_unset = RE_EQ_UNSET.match(line).group(1)
         elif RE_EQ_BOX.match(line):
             eq_boxes.append(RE_EQ_BOX.match(line).group(1))
         elif line.strip() and not RE_ELAPSED.match(line):
@@ -310,6 +314,7 @@ def summarize(name, folder):
                f"equivalence exit {eq_exit}"
                + (f" after reset {eq_reset}" if eq_reset else "")
                + (" x as any value" if eq_x_any else "")
+               + (f" unset registers {eq_unset}" if eq_unset else "")
                + (f" blocks at pins {'/'.join(sorted(set(eq_boxes)))}" if eq_boxes else ""),
                f"runtime {runtime}s"]
     verdict = "PASS" if not failures else "FAIL " + ",".join(failures)
