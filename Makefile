@@ -209,8 +209,14 @@ amap_PNR_TOP       := evn_amap
 amap_PNR_PARAMS    := NUM_CHANNELS=1 NUM_BANKS=16 RQ_DEPTH=64 ROB_LINES=512
 load_PNR_TOP       := evn_load
 load_PNR_PARAMS    := NUM_CHANNELS=1 NUM_BANKS=16 WQ_DEPTH=64
+# The scheduler and the channel are compared after one edge of reset. Their
+# queue entries' data fields take no reset, so each register that the reset
+# leaves unset powers up equal to its partner in the other design, and one
+# without a partner must never reach an output or a macro pin.
 sched_PNR_TOP      := evn_sched
 sched_PNR_PARAMS   := NUM_BANKS=8 RQ_DEPTH=16 WQ_DEPTH=16
+sched_PNR_EQ_RESET := i_rst_n
+sched_PNR_EQ_UNSET := paired
 # The arbiter has over 3,200 ports, so its die is sized by the pins
 cmdarb_PNR_TOP     := evn_cmdarb
 cmdarb_PNR_PARAMS  := NUM_BANKS=8
@@ -248,6 +254,8 @@ channel_PNR_PARAMS := NUM_BANKS=8 RQ_DEPTH=16 WQ_DEPTH=16 PART_LINES=1024
 # The channel registers its configuration at its input, so some 5,000 inputs
 # reach a register or macro pin directly and each needs hold buffers.
 channel_PNR_POST_CTS := syn/pnr/hold_repair.tcl
+channel_PNR_EQ_RESET := i_rst_n
+channel_PNR_EQ_UNSET := paired
 
 PNR_RESULTS := $(foreach block,$(PNR_BLOCKS),$(BUILD)/pnr/$(block)/flow.rpt \
                  $(BUILD)/pnr/$(block)/eq/result.rpt)
@@ -351,7 +359,7 @@ $(BUILD)/pnr/%/abstract.rpt: $(BUILD)/pnr/%/flow.rpt
 
 # The routed netlist against the RTL of the same block
 $(BUILD)/pnr/%/eq/result.rpt: $(BUILD)/pnr/%/flow.rpt
-	@if $(call block_equiv_cmd,$(@D),$(BUILD)/pnr/$*/flow/results/asap7/$($*_PNR_TOP)/base/6_final.v,$(RTL_F),$($*_PNR_TOP),$($*_PNR_PARAMS),$($*_PNR_EQ_RESET),$($*_PNR_EQ_X),$(call pnr_hard_tops,$*)); then \
+	@if $(call block_equiv_cmd,$(@D),$(BUILD)/pnr/$*/flow/results/asap7/$($*_PNR_TOP)/base/6_final.v,$(RTL_F),$($*_PNR_TOP),$($*_PNR_PARAMS),$($*_PNR_EQ_RESET),$($*_PNR_EQ_X),$(call pnr_hard_tops,$*),$($*_PNR_EQ_UNSET)); then \
 	  echo "equivalence $*: $$(head -1 $@)"; \
 	else \
 	  echo "equivalence $*: not run ($$(head -1 $@))"; \
