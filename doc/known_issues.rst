@@ -103,11 +103,24 @@ No. Item                          Reason and state
                                   and hold met at WC and BC, and the routed netlist proved equal to
                                   the RTL (README, section 4). The scheduler (sched) and the
                                   channel route and meet setup and hold at both corners, but their
-                                  equivalence runs end with no answer (exit 2), because the queue
-                                  entries' data fields no longer take the reset and the blocks name
-                                  no reset for the comparison. A trial with the reset named still
-                                  ended with no answer after 1,411 s, with some registers unset
-                                  after reset. The pooling stages now route at M5 and below, so
+                                  equivalence runs end with no answer (exit 2). Their queue
+                                  entries' data fields take no reset, so they are compared after
+                                  one edge of the reset, each unset register powering up equal to
+                                  its partner in the other design and one without a partner
+                                  required never to reach an output or macro pin. The scheduler's
+                                  run ended with no answer after 1,584 s, with 68 compare points
+                                  resting on RTL registers that have no partner in the netlist
+                                  and so not compared in full. Two other settings were tried on
+                                  it. With the unset values picked after the reset, which proves
+                                  less, it was undecided after 1,092 s. From two independent
+                                  power-ups with no unset register ever seen, it ended after 81 s
+                                  with a difference of the RTL against itself, because in the
+                                  reset cycle the registers still hold their power-up values and
+                                  reach the write queue's RAM address. The channel's run with the
+                                  paired setting ended with no answer after 1,381 s, with 444 RTL
+                                  registers without a partner and 166 compare points not compared
+                                  in full.
+                                  The pooling stages now route at M5 and below, so
                                   that the pooling unit's M6 straps can pass over them, and
                                   pool_prep, pool_in and pool_out pass with that limit. The
                                   accumulator stage (pool_acc, about 479,000 cells) was set to 35%
