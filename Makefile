@@ -358,7 +358,7 @@ $(BUILD)/pnr/%/abstract.rpt: $(BUILD)/pnr/%/flow.rpt
 	fi
 
 # The routed netlist against the RTL of the same block
-$(BUILD)/pnr/%/eq/result.rpt: $(BUILD)/pnr/%/flow.rpt
+$(BUILD)/pnr/%/eq/result.rpt: $(BUILD)/pnr/%/flow.rpt Makefile
 	@if $(call block_equiv_cmd,$(@D),$(BUILD)/pnr/$*/flow/results/asap7/$($*_PNR_TOP)/base/6_final.v,$(RTL_F),$($*_PNR_TOP),$($*_PNR_PARAMS),$($*_PNR_EQ_RESET),$($*_PNR_EQ_X),$(call pnr_hard_tops,$*),$($*_PNR_EQ_UNSET)); then \
 	  echo "equivalence $*: $$(head -1 $@)"; \
 	else \

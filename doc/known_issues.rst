@@ -123,7 +123,8 @@ No. Item                          Reason and state
                                   reach the write queue's RAM address. The channel's run with the
                                   paired setting ended with no answer after 1,381 s, with 444 RTL
                                   registers without a partner and 166 compare points not compared
-                                  in full.
+                                  in full. The channel was laid out on the RTL before round-robin
+                                  refresh left the all-bank fallback and was not laid out again.
                                   The pooling stages now route at M5 and below, so
                                   that the pooling unit's M6 straps can pass over them, and
                                   pool_prep, pool_in and pool_out pass with that limit. The
