@@ -4,10 +4,7 @@
 
 // The proof's bound holds for its small timing table. With the channel's own
 // table a ready bit can stay low for many cycles, so the simulator checks a
-// loose bound that only a starved request breaks. It is bound only where
-// EVN_CAUSE_CHECK is defined, in a test of its own, because its cost in the
-// other tests has not been measured.
-`ifdef EVN_CAUSE_CHECK
+// loose bound that only a starved request breaks.
 bind evn_sched fv_sched_cause_sva #(
     .NUM_BANKS(NUM_BANKS),
     .RQ_DEPTH (RQ_DEPTH),
@@ -47,4 +44,3 @@ bind evn_sched fv_sched_cause_sva #(
     .i_wr_issue    (wr_issue),
     .i_wr_issue_idx(wr_read_idx)
 );
-`endif

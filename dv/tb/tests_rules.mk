@@ -65,12 +65,3 @@ top_fallback_age_C     := dv/model/evn_model.c
 top_fallback_age_ARGS  := +TEST=fallback_age
 top_fallback_age_SEED  := 78
 top_fallback_age_RANDSTATE := evn_top
-
-# The same run with the checker of causes per phase bound
-TESTS += top_fallback_age_cause
-top_fallback_age_cause_FILES := dv/tb/top.f
-top_fallback_age_cause_TOP   := tb_top
-top_fallback_age_cause_C     := dv/model/evn_model.c
-top_fallback_age_cause_ARGS  := +TEST=fallback_age +define+EVN_CAUSE_CHECK
-top_fallback_age_cause_SEED  := 78
-top_fallback_age_cause_RANDSTATE := evn_top
