@@ -48,11 +48,11 @@ No. Test or proof                 Reason and state
                                   run of the whole scheduler reaches N, and the deepest passed 12
                                   steps in 5 minutes. The five fv_sched runs fail as before: base
                                   cases pass, and induction steps fail or are undecided from states
-                                  not traced back to reset. Every piece runs as a concurrent
-                                  assertion in make test, the causes per phase only in
-                                  top_fallback_age_cause. fv_sched_cause-bmc needs about 75 s of
-                                  solver time. It took up to 570 s of wall time at a load average
-                                  of 45 to 80, so its limit is 900 s.
+                                  not traced back to reset. Every piece, the causes per phase
+                                  included, runs as a concurrent assertion in every test of make
+                                  test that contains the scheduler. fv_sched_cause-bmc needs about
+                                  75 s of solver time. It took up to 570 s of wall time at a load
+                                  average of 45 to 80, so its limit is 900 s.
 === ============================= =================================================================
 
 1.2 Targets and sign-off steps
