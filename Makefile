@@ -37,7 +37,7 @@ TEST_FIRST := top_refresh_ratio perf_updates_no_refresh perf_updates_per_bank to
               top_hist_wrap_4ch perf_reads_per_bank perf_reads_no_refresh top_sr_owed_4ch \
               top_round_owed_4ch top_sr_idle_owed_4ch perf_updates_round_robin \
               perf_updates_all_bank top_owed_max_4ch perf_reads_all_bank top_drain_rate_4ch \
-              perf_reads_round_robin top_fallback_age_cause top_hist_4ch top_init_wait_4ch \
+              perf_reads_round_robin top_hist_4ch top_init_wait_4ch \
               perf_sweep_faw30_rrd6_rfcpb70 perf_sweep_faw30_rrd6 perf_sweep_faw5_rrd1 \
               perf_sweep_faw10_rrd2 perf_sweep_refi78 perf_sweep_rfcpb70 top_fallback_age \
               top_srx_limit_4ch top_random_4ch_a top_random_4ch_b top_random_4ch_q32 \

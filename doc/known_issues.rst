@@ -56,19 +56,20 @@ No. Test or proof                 Reason and state
                                   run of the whole scheduler reaches N, and the deepest is that of
                                   16 steps. The five fv_sched runs fail as before: base
                                   cases pass, and induction steps fail or are undecided from states
-                                  not traced back to reset. Every piece runs as a concurrent
-                                  assertion in make test, the causes per phase only in
-                                  top_fallback_age_cause. fv_sched_cause-bmc checks the cause
-                                  property alone and took 112 s at a load average of about 40, so
-                                  its limit is 300 s. fv_sched-bmc_low and fv_sched-bmc_high check
-                                  the whole scheduler from reset for 11 steps, at an age cap of 0
-                                  or 1 and of 2 to 4, with ready bits of 3, 2 and 1 cycles for ACT,
-                                  PRE and RD or WR. They took 212 s and 221 s at a load average of
-                                  40 to 44, and the undivided run was stopped at 300 s at a load of
-                                  about 55, so these two may time out on a machine loaded beyond
-                                  that. No request can pass the read, write or phase bounds within
-                                  11 steps, so they check only the order of the phases, the step
-                                  count and the invariants, and they do not cover N.
+                                  not traced back to reset. Every piece, the causes per phase
+                                  included, runs as a concurrent assertion in every test of make
+                                  test that contains the scheduler. fv_sched_cause-bmc checks the
+                                  cause property alone and took 112 s at a load average of about
+                                  40, so its limit is 300 s. fv_sched-bmc_low and fv_sched-bmc_high
+                                  check the whole scheduler from reset for 11 steps, at an age cap
+                                  of 0 or 1 and of 2 to 4, with ready bits of 3, 2 and 1 cycles for
+                                  ACT, PRE and RD or WR. They took 212 s and 221 s at a load
+                                  average of 40 to 44, and the undivided run was stopped at 300 s
+                                  at a load of about 55, so these two may time out on a machine
+                                  loaded beyond that. No request can pass the read, write or phase
+                                  bounds within 11 steps, so they check only the order of the
+                                  phases, the step count and the invariants, and they do not cover
+                                  N.
 === ============================= =================================================================
 
 1.2 Targets and sign-off steps
