@@ -70,6 +70,19 @@ No. Test or proof                 Reason and state
                                   bounds within 11 steps, so they check only the order of the
                                   phases, the step count and the invariants, and they do not cover
                                   N.
+3   top_pde_refpb_4ch             In its fourth trial, channel 3 issued PDE in cycle 5788 while a
+                                  write had reached the channel in cycle 5787, and the write's WR
+                                  followed the power-down exit in cycle 5802. The idle count that
+                                  lets power-down in is cleared by work at the channel's input, but
+                                  an entry already offered or granted when the work arrives still
+                                  goes out, so the device enters power-down for a few cycles with
+                                  work queued. Section 7.4 asks for no queued work at entry, and the
+                                  test checks it without a pipeline allowance. The test passed
+                                  before this release. Its random stimulus now differs from the
+                                  first job on (72 indices against 52), after this release's
+                                  testbench and checker changes, and so reached the one-cycle
+                                  window. Which change moved the stimulus, and whether the rule or
+                                  the manager is to change, was not settled, and no fix was tried.
 === ============================= =================================================================
 
 1.2 Targets and sign-off steps
@@ -80,7 +93,7 @@ The items below are missed targets and steps that do not pass.
 === ============================= =================================================================
 No. Item                          Reason and state
 === ============================= =================================================================
-3   400 MHz after layout,         ``make synth`` builds against a clock 300 ps shorter than the
+4   400 MHz after layout,         ``make synth`` builds against a clock 300 ps shorter than the
     shipped build                 specification's and reports against the 2,500 ps clock of the
                                   SDC. On the RTL that ships, both builds meet it with ideal clocks
                                   and no failing endpoint: the shipped build with 54.7 ps to spare
@@ -90,7 +103,7 @@ No. Item                          Reason and state
                                   the layout (wires, clock tree and port buffers), and by that
                                   estimate the shipped build misses the clock by 169 ps and the
                                   one-channel build by 24 ps. The shipped build is not laid out
-                                  whole (item 5), so 400 MHz after layout is not shown. Before
+                                  whole (item 6), so 400 MHz after layout is not shown. Before
                                   round-robin mode was taken out of the all-bank fallback (section
                                   7.4), the shipped build missed before layout by 122.3 ps over 153
                                   endpoints, every one from the refresh manager's all-bank or
@@ -99,11 +112,11 @@ No. Item                          Reason and state
                                   longer appear among the worst. Earlier attempts on the row-age path
                                   (the second pick stage's age compares registered a cycle ahead)
                                   made the one-channel build miss by 209.8 ps and were withdrawn.
-4   Engine area                   The shipped build synthesizes to about 2.0 million cells and the
+5   Engine area                   The shipped build synthesizes to about 2.0 million cells and the
                                   one-channel build to about 1.15 million. The pooling accumulators
                                   and their drain buffer hold about 112,000 bits in flops, and each
                                   channel's scheduler takes about 220,000 cells.
-5   Layout of four blocks         ``make pnr`` lays out the one-channel build in 18 blocks, and 14
+6   Layout of four blocks         ``make pnr`` lays out the one-channel build in 18 blocks, and 14
                                   pass on the RTL that ships: every net routed, no DRC fault, setup
                                   and hold met at WC and BC, and the routed netlist proved equal to
                                   the RTL (README, section 4). The scheduler (sched) and the
@@ -143,7 +156,7 @@ No. Item                          Reason and state
                                   input budget of the port and the input stage's own 1,500 ps from
                                   its pins to its registers exceeded the clock. This was the second
                                   attempt at the pooling unit's layout, and the miss stands.
-6   Coverage not in CI            ``make coverage`` is kept out of CI because the whole list has
+7   Coverage not in CI            ``make coverage`` is kept out of CI because the whole list has
                                   not run through it. In the last run, on a machine loaded to 25 to
                                   85 on eight cores, 35 of 92 tests passed under Verilator and none
                                   failed. The four-channel build and four other top-level builds
@@ -159,7 +172,7 @@ No. Item                          Reason and state
                                   wait for a build slot, so no run starts until a build ends. A
                                   testbench fault that only Verilator showed, an error exit after
                                   ``$finish``, is fixed.
-7   CI time                       A clean-clone run of ``.ci/run`` on eight cores took 4,415 s with
+8   CI time                       A clean-clone run of ``.ci/run`` on eight cores took 4,415 s with
                                   synthesis and layout runs of two threads beside it (README,
                                   section 3), against 7,130 s for the last complete run before this
                                   release. The tests and mutant rows took 4,246 s at eight jobs,
@@ -171,7 +184,7 @@ No. Item                          Reason and state
                                   tests now start in the order of their last times. The
                                   requirements' half hour and the 45 minutes aimed at with coverage
                                   in CI are not met after several attempts, and coverage is not in
-                                  CI (item 6). The longest runs are single simulations of 200,000
+                                  CI (item 7). The longest runs are single simulations of 200,000
                                   cycles or more, so more cores do not shorten them.
 === ============================= =================================================================
 
@@ -183,43 +196,43 @@ The items below are limits of the design or of its verification.
 === ============================= =================================================================
 No. Item                          Reason and state
 === ============================= =================================================================
-8   Power states need room in     Self-refresh and power-down are not entered when the postpone
+9   Power states need room in     Self-refresh and power-down are not entered when the postpone
     the ledger                    and pull-in limits add up to less than two, because no bank can
                                   reach the postpone limit minus two. In per-bank modes a
                                   self-refresh request also needs three, because a bank that is
                                   behind its staggered accrual counts one more at entry.
-9   Utilization with row updates  With 30% row-update writes and per-bank refresh the four channels
+10  Utilization with row updates  With 30% row-update writes and per-bank refresh the four channels
                                   reach 68.2% to 71.1% of peak, with 1.4 to 1.9 read-write
                                   turnarounds per watermark drain (``make test``,
                                   perf_ratio_updates). All-bank and round-robin refresh reach 63.4%
                                   to 66.4% and 66.5% to 69.6% over 40,000 cycles (perf_updates_*).
                                   No target covers this traffic.
-10  Pooling capacity not          Two rows per cycle at D up to 128 and 0.5 at D = 512 are the
+11  Pooling capacity not          Two rows per cycle at D up to 128 and 0.5 at D = 512 are the
     observable at the port        pool's capacity. Four release lanes carry only 1.33 and 0.44
                                   rows per cycle of such rows, so pool_rate checks the port limit
                                   at those sizes.
-11  Fetcher rate on tiny bags     The token generator starts at most one bag per cycle, so bags of
+12  Fetcher rate on tiny bags     The token generator starts at most one bag per cycle, so bags of
                                   zero or one index run at one token per cycle.
-12  One piece per channel per     The address map enqueues one piece per channel per cycle, so the
+13  One piece per channel per     The address map enqueues one piece per channel per cycle, so the
     cycle                         one-channel build splits about 1.1 rows per cycle.
-13  Murphi pick model cut down    The pick model forces bank 0 only and sends writes to row 1 of
+14  Murphi pick model cut down    The pick model forces bank 0 only and sends writes to row 1 of
                                   bank 0 only, to stay within five minutes. It therefore never
                                   holds writes to two rows of one bank, and a drain that closes a
                                   row between its own writes is not model-checked. It found no
                                   error in 341,772 states in 52 s on a loaded machine, and every
                                   counterexample switch still gives its counterexample (``make
                                   model``).
-14  Test stimulus gaps            The read queues' fill before reset is inferred from the device's
+15  Test stimulus gaps            The read queues' fill before reset is inferred from the device's
                                   owed reads. A histogram bin's saturation needs 2^32 pieces and is
                                   not reached, so the largest-owed counter's saturation stands in
                                   for it (top_owed_max_4ch). review_t1_srx_bank15 reaches review
                                   case T1 only when an SRE lands in a window of 83 tCK, so it
                                   aims up to ten requests by the entry times seen so far. In
                                   ``make test`` the second request landed there.
-15  slang pedantic warnings       Lint runs slang at its default warnings with every warning an
+16  slang pedantic warnings       Lint runs slang at its default warnings with every warning an
                                   error. Its extra warning groups report about 350 findings that
                                   have not been reviewed.
-16  Refresh proofs' environment   The refresh proofs hold for two banks, a tREFI of 64 and ready
+17  Refresh proofs' environment   The refresh proofs hold for two banks, a tREFI of 64 and ready
                                   bits low for at most 3 cycles. Other timing values and bank
                                   counts are covered by simulation only, and the device's own
                                   refresh-debt check is not modelled in the proofs. The force and
@@ -233,7 +246,7 @@ No. Item                          Reason and state
                                   top_refresh_tight), and that the scheduler leaves such a cycle.
                                   The proofs start refresh and end the init sequence together, so
                                   refresh in the init waits is checked by top_init_wait_4ch alone.
-17  Progress bound limits         The wait bound of section 7.2 counts the fallback REFABs of
+18  Progress bound limits         The wait bound of section 7.2 counts the fallback REFABs of
                                   per-bank mode apart, by an argument that holds while a bank
                                   accrues fewer than P + Q times within the bound. The reset
                                   settings meet it, and the term is reasoned, not proved. The
@@ -248,7 +261,7 @@ No. Item                          Reason and state
                                   bound with every refresh costed as a REFAB, 25 reads were past the
                                   age cap across one of 24 fallbacks and the longest wait of any
                                   read was 528 cycles.
-18  Per-bank settings below the   With a postpone limit plus pull-in limit at or below
+19  Per-bank settings below the   With a postpone limit plus pull-in limit at or below
     supported range               floor(B / (tREFI / 2)) + 1 of section 7.2 (five with the reset
                                   timing table), per-bank fallbacks can follow each other with no
                                   room for an activate. With postpone 1, pull-in 0 and a fallback
@@ -256,18 +269,18 @@ No. Item                          Reason and state
                                   holds the channel for 140 cycles, so no ACT issues (design review
                                   case U4). Section 7.4 states the supported range, and the engine
                                   does not refuse other settings. No test runs below the range.
-19  Power-state term of the wait  Section 7.2 adds the self-refresh and power-down exit terms
+20  Power-state term of the wait  Section 7.2 adds the self-refresh and power-down exit terms
     bound                         outside the expression for B, but the ledger keeps accruing in
                                   those counted cycles, so n and f can each rise by one. With two
                                   self-refresh stays in per-bank mode the stated bound is 7,947
                                   cycles where the terms solved together give 8,173 (design review
                                   case U5). The scheduler checker applies the stated, smaller
                                   figure, and no test has exceeded it.
-20  Drain held by the oldest read A watermark drain whose writes all fall in the bank of the
+21  Drain held by the oldest read A watermark drain whose writes all fall in the bank of the
                                   channel's oldest read, when that read misses, can stay on for
                                   the whole drain hold of 512 cycles before its first WR, as the
                                   rules of section 7.2 allow. It is slow but bounded.
-21  Simulator restarts under      Under memory pressure the simulator of ``make test`` can restart
+22  Simulator restarts under      Under memory pressure the simulator of ``make test`` can restart
     memory pressure               a run after an internal fault and print that the output before
                                   the restart is not to be trusted. The runs seen ended normally.
 === ============================= =================================================================
