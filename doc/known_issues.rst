@@ -172,20 +172,20 @@ No. Item                          Reason and state
                                   wait for a build slot, so no run starts until a build ends. A
                                   testbench fault that only Verilator showed, an error exit after
                                   ``$finish``, is fixed.
-8   CI time                       A clean-clone run of ``.ci/run`` on eight cores took 4,415 s with
-                                  synthesis and layout runs of two threads beside it (README,
-                                  section 3), against 7,130 s for the last complete run before this
-                                  release. The tests and mutant rows took 4,246 s at eight jobs,
-                                  bounded by top_refresh_ratio (2,206 s in the simulator of ``make
-                                  test``) and the gated performance runs (1,404 to 1,902 s each in
-                                  Verilator). The performance build's inner loops over queue
-                                  entries are unrolled, which halved the CPU time of a gated run
-                                  (1,162 s against 2,210 s, 189 cycles per CPU second), and the
-                                  tests now start in the order of their last times. The
-                                  requirements' half hour and the 45 minutes aimed at with coverage
-                                  in CI are not met after several attempts, and coverage is not in
-                                  CI (item 7). The longest runs are single simulations of 200,000
-                                  cycles or more, so more cores do not shorten them.
+8   CI time                       A clean-clone run of ``.ci/run`` on eight cores took 3,844 s with
+                                  no other work beside it (README, section 3). The tests and mutant
+                                  rows took 3,671 s at eight jobs, bounded by the gated performance
+                                  runs (1,503 to 1,817 s each in Verilator) and top_refresh_ratio
+                                  (1,589 s in the simulator of ``make test``). An earlier run with
+                                  synthesis and layout beside it took 4,415 s. The performance
+                                  build's inner loops over queue entries are unrolled, which halved
+                                  the CPU time of a gated run (1,162 s against 2,210 s, 189 cycles
+                                  per CPU second), and the tests start in the order of an earlier
+                                  run's times. The requirements' half hour and the 45 minutes aimed
+                                  at with coverage in CI are not met after several attempts, and
+                                  coverage is not in CI (item 7). The longest runs are single
+                                  simulations of 200,000 cycles or more, so more cores do not
+                                  shorten them.
 === ============================= =================================================================
 
 1.3 Limits and weaknesses
