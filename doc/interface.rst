@@ -166,6 +166,8 @@ Offset      Name              Access Fields
 0x0208      SCHED_AGE         RW     15:0 age cap in engine cycles
 0x020C      SCHED_WMARK       RW     6:0 high watermark, 14:8 low watermark
 0x0210      HIST_CTRL         RW     3:0 latency bin width as log2 of engine cycles
+0x0214      REF_LIMITS        RO     7:4 postpone, 11:8 pull-in, 16:12 fallback threshold in
+                                     force (section 7.4)
 0x0400+4i   TIMING[i]         RW     15:0 value in tCK, ``timing_e`` order
 0x0800+8i   INIT[i] word 0    RW     3:0 cmd, 5:4 bg, 7:6 ba, 13:8 col, 31:16 delay in tCK
 0x0804+8i   INIT[i] word 1    RW     16:0 row
@@ -567,6 +569,12 @@ at SRE. Power-down is entered after REF_IDLE's idle time with no queued work
 and is left on new work, on a self-refresh request, and as soon as any bank
 owes the postpone limit minus one. The ledger and its timer keep running in
 power-down, so a bank that has not yet accrued needs no extra count there.
+
+An entry on the idle time (PDE, or SRE without a request) is placed on the PHY
+interface in engine cycle t only when no read piece or write burst accepted at
+the channel's queue inputs in cycle t - 1 or earlier is still waiting to
+issue. An entry that such work meets is withdrawn. Work accepted in cycle t
+itself arrives after the entry and is served after the exit.
 
 Each self-refresh exit (SRX) adds one owed refresh to every bank, because the
 device's own refresh timer is not visible and a short stay may hold no

@@ -93,6 +93,7 @@
 #define EVN_SCHED_AGE              0x0208u
 #define EVN_SCHED_WMARK            0x020Cu
 #define EVN_HIST_CTRL              0x0210u
+#define EVN_REF_LIMITS             0x0214u
 
 #define EVN_REF_CTRL_ENABLE        (1u << 0)
 #define EVN_REF_CTRL_MODE(m)       (((uint32_t)(m) & 0x3u) << 1)

@@ -74,6 +74,7 @@ package evn_reg_pkg;
   localparam logic [ADDR_W-1:0] REG_SCHED_AGE = 16'h0208;
   localparam logic [ADDR_W-1:0] REG_SCHED_WMARK = 16'h020c;
   localparam logic [ADDR_W-1:0] REG_HIST_CTRL = 16'h0210;
+  localparam logic [ADDR_W-1:0] REG_REF_LIMITS = 16'h0214;
 
   localparam int REF_ENABLE_BIT = 0;
   localparam int REF_MODE_LSB = 1;
