@@ -10,6 +10,7 @@ bind evn_cmdarb_timers fv_sched_timers_sva #(
     .i_timing     (i_timing),
     .i_issue_valid(i_issue_valid),
     .i_issue      (i_issue),
+    .i_withdrawn  (i_withdrawn),
     .o_legal_act  (o_legal_act),
     .o_legal_pre  (o_legal_pre),
     .o_legal_rd   (o_legal_rd),

@@ -29,7 +29,8 @@ module fv_cmdarb
   // ==========================================================================
   // The timers, the init sequence and the read capture are cut out when this
   // harness is read, so the legality flags, the init state and the read
-  // space are free and the rules hold for any timing state.
+  // space are free and the rules hold for any timing state. A withdrawn
+  // entry only reaches the timers, so the withdrawal is tied off.
   logic                 col_grant;
   logic                 row_grant;
   logic                 ref_grant;
@@ -60,6 +61,7 @@ module fv_cmdarb
       .i_ref_bank    (i_ref_bank),
       .i_ref_forced  (i_ref_forced),
       .o_ref_grant   (ref_grant),
+      .i_ref_withdraw(1'b0),
       .o_rdy_act     (rdy_act),
       .o_rdy_pre     (rdy_pre),
       .o_rdy_rd      (rdy_rd),

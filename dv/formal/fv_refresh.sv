@@ -22,6 +22,7 @@ module fv_refresh
     input logic     [NUM_BANKS-1:0] i_rd_pending,
     input logic     [NUM_BANKS-1:0] i_wr_pending,
     input logic                     i_drain,
+    input logic                     i_queue_push,
     input logic     [NUM_BANKS-1:0] i_bank_busy,
     input logic                     i_cmd_valid,
     input phy_cmd_t                 i_cmd,
@@ -62,6 +63,7 @@ module fv_refresh
   logic                                 ref_valid;
   phy_cmd_t                             ref_cmd;
   logic                                 ref_forced;
+  logic                                 ref_withdraw;
   logic     [NUM_BANKS-1:0]             act_block;
   logic     [NUM_BANKS-1:0]             bank_force;
   logic                                 ev_postponed;
@@ -83,6 +85,7 @@ module fv_refresh
       .i_rd_pending  (rd_pending),
       .i_wr_pending  (wr_pending),
       .i_drain       (i_drain),
+      .i_queue_push  (i_queue_push),
       .i_bank_busy   (bank_busy),
       .i_issue_valid (issue_valid),
       .i_issue       (issue),
@@ -92,6 +95,7 @@ module fv_refresh
       .o_ref         (ref_cmd),
       .o_ref_forced  (ref_forced),
       .i_ref_grant   (i_ref_grant),
+      .o_ref_withdraw(ref_withdraw),
       .o_act_block   (act_block),
       .o_bank_force  (bank_force),
       .o_ev_postponed(ev_postponed),
@@ -229,7 +233,8 @@ module fv_refresh
       self_r       <= 1'b0;
       exit_wait_r  <= '0;
     end else begin
-      if (i_ref_grant) begin
+      // a withdrawn entry leaves the device where it was
+      if (i_ref_grant && !ref_withdraw) begin
         unique case (ref_cmd.cmd)
           CMD_PDE: down_r <= 1'b1;
           CMD_PDX: down_r <= 1'b0;

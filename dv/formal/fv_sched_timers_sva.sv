@@ -14,6 +14,7 @@ module fv_sched_timers_sva
     input timing_table_t                                i_timing,
     input logic          [          1:0]                i_issue_valid,
     input phy_cmd_t      [          1:0]                i_issue,
+    input logic                                         i_withdrawn,
     input logic          [          1:0][NUM_BANKS-1:0] o_legal_act,
     input logic          [          1:0][NUM_BANKS-1:0] o_legal_pre,
     input logic          [          1:0][NUM_BANKS-1:0] o_legal_rd,
@@ -104,7 +105,8 @@ module fv_sched_timers_sva
     pre_cause  = '0;
     col_cause  = '0;
     rank_cause = (i_timing != timing_r);
-    sleep_nxt  = sleep_r;
+    // a withdrawn entry never reached the device
+    sleep_nxt  = sleep_r && !i_withdrawn;
     for (int s = 0; s < 2; s++) begin
       if (i_issue_valid[s]) begin
         for (int b = 0; b < NUM_BANKS; b++) begin

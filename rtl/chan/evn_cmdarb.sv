@@ -26,6 +26,7 @@ module evn_cmdarb
     input  logic          [ NUM_BANKS-1:0] i_ref_bank,
     input  logic                           i_ref_forced,
     output logic                           o_ref_grant,
+    input  logic                           i_ref_withdraw,
     output logic          [ NUM_BANKS-1:0] o_rdy_act,
     output logic          [ NUM_BANKS-1:0] o_rdy_pre,
     output logic          [ NUM_BANKS-1:0] o_rdy_rd,
@@ -75,6 +76,19 @@ module evn_cmdarb
   logic [          1:0][      CMD_KINDS-1:0] issue_kind;
   logic [          1:0][      NUM_BANKS-1:0] issue_bank;
   logic [          1:0][NUM_BANK_GROUPS-1:0] issue_group;
+  logic                                      withdrawn_r;
+
+  // A withdrawn idle entry never reaches the PHY. The rank takes it back a
+  // cycle later from this register, so that the channel's queue inputs stay
+  // off the legality flops. In that cycle the legality still shows the power
+  // state, which holds every other command back for one cycle.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      withdrawn_r <= 1'b0;
+    end else begin
+      withdrawn_r <= i_ref_withdraw;
+    end
+  end
 
   evn_cmdarb_timers #(
       .NUM_BANKS(NUM_BANKS)
@@ -87,6 +101,7 @@ module evn_cmdarb
       .i_issue_kind (issue_kind),
       .i_issue_bank (issue_bank),
       .i_issue_group(issue_group),
+      .i_withdrawn  (withdrawn_r),
       .o_legal_act  (legal_act),
       .o_legal_pre  (legal_pre),
       .o_legal_rd   (legal_rd),
@@ -409,6 +424,7 @@ module evn_cmdarb
 `ifndef SYNTHESIS
   logic timer_violation;
 
+  // The check follows the device, which never sees a withdrawn entry
   evn_cmdarb_check #(
       .NUM_BANKS(NUM_BANKS)
   ) u_check (
@@ -416,7 +432,7 @@ module evn_cmdarb
       .i_rst_n      (i_rst_n),
       .i_timing     (i_timing),
       .i_checked    (o_ref_run),
-      .i_issue_valid(o_issue_valid),
+      .i_issue_valid(i_ref_withdraw ? '0 : o_issue_valid),
       .i_issue      (o_issue),
       .o_violation  (timer_violation)
   );
@@ -474,6 +490,17 @@ module evn_cmdarb
   a_wr_data :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (o_col_grant && i_col.cmd == CMD_WR) |=> o_phy_wr_valid);
+
+  // only a granted entry, alone in its cycle, is withdrawn
+  a_withdraw_entry :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_ref_withdraw |-> o_ref_grant && (i_ref.cmd inside {CMD_PDE, CMD_SRE})
+      && (o_issue_valid inside {2'b01, 2'b10}));
+
+  // the cycle after a withdrawal holds the scheduler's commands back
+  a_withdraw_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    withdrawn_r |-> !o_col_grant && !o_row_grant);
 `endif
 
 endmodule

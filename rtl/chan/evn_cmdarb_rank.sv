@@ -13,6 +13,7 @@ module evn_cmdarb_rank
     input  logic [1:0][TIMING_COUNT-1:0][CNT_W-1:0] i_span,
     input  logic [1:0][TIMING_COUNT-1:0][      1:0] i_span_ok,
     input  logic [1:0][   CMD_KINDS-1:0]            i_issue_kind,
+    input  logic                                    i_withdrawn,
     output logic [1:0]                              o_rrd_reach,
     output logic [1:0]                              o_pbr_reach,
     output logic [1:0]                              o_pb_end_reach,
@@ -90,19 +91,25 @@ module evn_cmdarb_rank
   cnt_t                any_wait_nxt;
   cnt_t                pwr_wait_r;
   cnt_t                pwr_wait_nxt;
+  cnt_t                pwr_wait_now;
   pwr_e                pwr_r;
+  pwr_e                pwr_now;
   pwr_e                pwr_nxt;
   cnt_t [FAW_ACTS-1:0] faw_step_r;
   logic [         1:0] faw_act_r;
   cnt_t [FAW_ACTS-1:0] faw_now;
+
+  // A withdrawn entry of the last cycle is taken back here
+  assign pwr_now      = i_withdrawn ? PWR_ACTIVE : pwr_r;
+  assign pwr_wait_now = i_withdrawn ? '0 : pwr_wait_r;
 
   always_comb begin
     rrd_wait_nxt = step(rrd_wait_r);
     pbr_wait_nxt = step(pbr_wait_r);
     pb_end_nxt   = step(pb_end_r);
     any_wait_nxt = step(any_wait_r);
-    pwr_wait_nxt = step(pwr_wait_r);
-    pwr_nxt      = pwr_r;
+    pwr_wait_nxt = step(pwr_wait_now);
+    pwr_nxt      = pwr_now;
 
     for (int s = 0; s < 2; s++) begin
       if (slot_activate[s]) begin
@@ -127,11 +134,11 @@ module evn_cmdarb_rank
         any_wait_nxt = maxc(step(any_wait_r), i_span[s][T_MRW]);
       end
       if (slot_pde[s]) begin
-        pwr_wait_nxt = maxc(step(pwr_wait_r), i_span[s][T_CKE]);
+        pwr_wait_nxt = maxc(step(pwr_wait_now), i_span[s][T_CKE]);
         pwr_nxt      = PWR_DOWN;
       end
       if (slot_sre[s]) begin
-        pwr_wait_nxt = maxc(step(pwr_wait_r), i_span[s][T_SR]);
+        pwr_wait_nxt = maxc(step(pwr_wait_now), i_span[s][T_SR]);
         pwr_nxt      = PWR_SELF;
       end
       if (slot_reset[s]) begin
@@ -191,7 +198,7 @@ module evn_cmdarb_rank
     o_pbr_reach    = stepped_reach(pbr_wait_r);
     o_pb_end_reach = stepped_reach(pb_end_r);
     o_any_reach    = stepped_reach(any_wait_r);
-    o_pwr_reach    = stepped_reach(pwr_wait_r);
+    o_pwr_reach    = stepped_reach(pwr_wait_now);
     for (int s = 0; s < 2; s++) begin
       if (slot_activate[s]) begin
         o_rrd_reach &= i_span_ok[s][T_RRD];
@@ -247,6 +254,17 @@ module evn_cmdarb_rank
   // one power state at a time
   a_power_state :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) pwr_r inside {PWR_ACTIVE, PWR_DOWN, PWR_SELF});
+
+  // only an entry taken in the cycle before is withdrawn
+  logic entry_taken_r;
+
+  always_ff @(posedge i_clk) begin
+    entry_taken_r <= |(slot_pde | slot_sre);
+  end
+
+  a_withdrawn_entry :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_withdrawn |-> entry_taken_r && pwr_r != PWR_ACTIVE);
 `endif
 
 endmodule

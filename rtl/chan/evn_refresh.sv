@@ -16,6 +16,7 @@ module evn_refresh
     input  logic     [NUM_BANKS-1:0]             i_rd_pending,
     input  logic     [NUM_BANKS-1:0]             i_wr_pending,
     input  logic                                 i_drain,
+    input  logic                                 i_queue_push,
     input  logic     [NUM_BANKS-1:0]             i_bank_busy,
     input  logic     [          1:0]             i_issue_valid,
     input  phy_cmd_t [          1:0]             i_issue,
@@ -26,6 +27,7 @@ module evn_refresh
     output logic     [NUM_BANKS-1:0]             o_ref_bank,
     output logic                                 o_ref_forced,
     input  logic                                 i_ref_grant,
+    output logic                                 o_ref_withdraw,
     output logic     [NUM_BANKS-1:0]             o_act_block,
     output logic     [NUM_BANKS-1:0]             o_bank_force,
     output logic                                 o_ev_postponed,
@@ -75,6 +77,8 @@ module evn_refresh
   logic                 self_enter;
   logic                 self_exit;
   logic                 self_r;
+  logic                 entry_met;
+  logic                 withdraw;
 
   always_comb begin
     logic [BANK_IDX_W-1:0] bank;
@@ -109,7 +113,7 @@ module evn_refresh
       self_r <= 1'b0;
     end else begin
       open_r <= open_nxt;
-      if (self_enter) begin
+      if (self_enter && !withdraw) begin
         self_r <= 1'b1;
       end else if (self_exit) begin
         self_r <= 1'b0;
@@ -245,6 +249,7 @@ module evn_refresh
       .i_seq_done   (i_seq_done),
       .i_mode_all   (mode_all),
       .i_work       (work),
+      .i_push       (i_queue_push),
       .i_forced_none(forced_count == '0),
       .i_owed       (owed),
       .i_behind     (behind),
@@ -504,7 +509,7 @@ module evn_refresh
           state_nxt  = REF_SETTLE;
           settle_nxt = 2'(SETTLE);
         end else if (i_ref_grant) begin
-          if (kind_r == KIND_SELF) begin
+          if (kind_r == KIND_SELF && !entry_met) begin
             state_nxt = REF_SR;
           end else begin
             state_nxt  = REF_SETTLE;
@@ -532,7 +537,7 @@ module evn_refresh
         if (work || !want_down) begin
           state_nxt = REF_IDLE;
         end else if (i_ref_grant) begin
-          state_nxt = REF_PD;
+          state_nxt = entry_met ? REF_IDLE : REF_PD;
         end
       end
 
@@ -701,6 +706,21 @@ module evn_refresh
   // arbiter's slot select. Refresh commands of the init table are not paid.
   assign refab_issued = i_ref_grant && pay_all_r;
   assign paid         = i_ref_grant ? pay_mask_r : '0;
+
+  // ==========================================================================
+  // Idle entry met by new work
+  // ==========================================================================
+  // Work pushed into the queues in the grant cycle of an idle entry (PDE, or
+  // SRE without a request) is not seen by the offer, because the queue
+  // inputs are kept off the arbiter's grant. The entry is withdrawn instead:
+  // the channel drops it at its PHY register, and the manager and the
+  // arbiter stay out of the power state.
+  logic entry_idle;
+
+  assign entry_idle     = (offer_cmd_r == CMD_PDE) || (offer_cmd_r == CMD_SRE && !request);
+  assign entry_met      = entry_idle && i_queue_push;
+  assign withdraw       = i_ref_grant && entry_met;
+  assign o_ref_withdraw = withdraw;
 
   // ==========================================================================
   // Activate block and force
@@ -921,6 +941,16 @@ module evn_refresh
   a_exit_forced :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     exit_owed_r && o_ref_valid |-> o_ref_forced);
+
+  // an idle entry goes out only with no work queued or pushed
+  a_entry_work :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_ref_grant && entry_idle && !withdraw |-> !work && !i_queue_push);
+
+  // a withdrawn entry leaves the manager out of both power states
+  a_entry_withdrawn :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    withdraw |=> state_r inside {REF_IDLE, REF_SETTLE} && !self_r);
 
   // a refresh ahead of self-refresh pays a bank above the entry level
   a_prep_high :

@@ -18,6 +18,7 @@ module evn_refresh_power
     input  logic                                    i_seq_done,
     input  logic                                    i_mode_all,
     input  logic                                    i_work,
+    input  logic                                    i_push,
     input  logic                                    i_forced_none,
     input  logic signed [NUM_BANKS-1:0][OWED_W-1:0] i_owed,
     input  logic        [NUM_BANKS-1:0]             i_behind,
@@ -84,7 +85,7 @@ module evn_refresh_power
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       idle_r <= '0;
-    end else if (i_work || !i_run) begin
+    end else if (i_work || i_push || !i_run) begin
       idle_r <= '0;
     end else if (idle_r != '1) begin
       idle_r <= idle_r + IDLE_W'(1);
@@ -124,6 +125,11 @@ module evn_refresh_power
   // a request is served only where the limits leave room for it
   a_self_reach :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_self_go |-> $past(self_reach));
+
+  // work pushed into the queues restarts the idle time at once, so no entry
+  // is started in the next cycle
+  a_push_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_push |=> !o_want_down);
 `endif
 
 endmodule

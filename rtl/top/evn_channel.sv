@@ -101,6 +101,8 @@ module evn_channel
   logic     [ NUM_BANKS-1:0]             ref_bank;
   logic                                  ref_forced;
   logic                                  ref_grant;
+  logic                                  ref_withdraw;
+  logic                                  queue_push;
   logic     [ NUM_BANKS-1:0]             act_block;
   logic     [ NUM_BANKS-1:0]             bank_force;
   logic     [ NUM_BANKS-1:0]             bank_busy;
@@ -151,6 +153,8 @@ module evn_channel
       .o_drain      (drain)
   );
 
+  assign queue_push = i_rd_valid || i_wr_valid;
+
   evn_refresh #(
       .NUM_BANKS(NUM_BANKS)
   ) u_refresh (
@@ -163,6 +167,7 @@ module evn_channel
       .i_rd_pending  (rd_pending),
       .i_wr_pending  (wr_pending),
       .i_drain       (drain),
+      .i_queue_push  (queue_push),
       .i_bank_busy   (bank_busy),
       .i_issue_valid (issue_valid),
       .i_issue       (issue),
@@ -173,6 +178,7 @@ module evn_channel
       .o_ref_bank    (ref_bank),
       .o_ref_forced  (ref_forced),
       .i_ref_grant   (ref_grant),
+      .o_ref_withdraw(ref_withdraw),
       .o_act_block   (act_block),
       .o_bank_force  (bank_force),
       .o_ev_postponed(ev_postponed),
@@ -203,6 +209,7 @@ module evn_channel
       .i_ref_bank    (ref_bank),
       .i_ref_forced  (ref_forced),
       .o_ref_grant   (ref_grant),
+      .i_ref_withdraw(ref_withdraw),
       .o_rdy_act     (rdy_act),
       .o_rdy_pre     (rdy_pre),
       .o_rdy_rd      (rdy_rd),
@@ -249,7 +256,9 @@ module evn_channel
   // PHY output register
   // ==========================================================================
   // Commands and write data reach the PHY one cycle after the grant, all
-  // alike, so their spacing is kept and the grant path ends at a flop.
+  // alike, so their spacing is kept and the grant path ends at a flop. A
+  // withdrawn idle entry is dropped here. It is a power command and goes
+  // alone, so the whole cycle is cleared.
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -257,7 +266,7 @@ module evn_channel
       o_phy_cmd       <= '0;
       o_phy_wr_valid  <= 1'b0;
     end else begin
-      o_phy_cmd_valid <= issue_valid;
+      o_phy_cmd_valid <= ref_withdraw ? '0 : issue_valid;
       o_phy_cmd       <= issue;
       o_phy_wr_valid  <= arb_wr_valid;
     end
@@ -322,6 +331,31 @@ module evn_channel
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_events.lat_valid |-> $past(
       i_phy_rd_valid, LAT_STAGES
   ));
+
+  // a withdrawn entry never reaches the PHY
+  a_withdraw_phy :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) ref_withdraw |=> o_phy_cmd_valid == '0);
+
+  // An idle entry on the PHY (PDE, or SRE without a request as the manager
+  // saw it) meets no work pushed in the cycle before and none still queued
+  // from earlier.
+  logic       push_r;
+  logic       queued_r;
+  logic [1:0] request_r;
+
+  always_ff @(posedge i_clk) begin
+    push_r    <= queue_push;
+    queued_r  <= (rd_pending != '0) || (wr_pending != '0);
+    request_r <= {request_r[0], cfg.refresh.sr_request};
+  end
+
+  for (genvar slot = 0; slot < 2; slot++) begin : g_entry_check
+    a_entry_window :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_phy_cmd_valid[slot]
+        && (o_phy_cmd[slot].cmd == CMD_PDE || (o_phy_cmd[slot].cmd == CMD_SRE && !request_r[1]))
+      |-> !push_r && !queued_r);
+  end
 `endif
 
 endmodule
