@@ -360,6 +360,21 @@ module fv_refresh
   assert property (@(posedge i_clk) !i_rst_n || !started_r || self_level_ok);
 
   // ==========================================================================
+  // Idle entry window
+  // ==========================================================================
+  // Work pushed into the queues is free, so an idle entry (PDE, or SRE
+  // without a request) can meet it in any grant. One that goes out meets
+  // no queued work and none pushed in its grant cycle (section 7.4).
+  logic entry_out;
+
+  assign entry_out = i_ref_grant && !ref_withdraw
+                     && (ref_cmd.cmd == CMD_PDE || (ref_cmd.cmd == CMD_SRE && !u_refresh.request));
+
+  ap_entry_window :
+  assert property (@(posedge i_clk)
+    !i_rst_n || !entry_out || (!i_queue_push && rd_pending == '0 && wr_pending == '0));
+
+  // ==========================================================================
   // Helper invariants
   // ==========================================================================
   // The checker carries the invariants of the unit's own state. The ones
@@ -439,6 +454,10 @@ module fv_refresh
   if (POWER) begin : g_power_cover
     cp_down_entry :
     cover property (@(posedge i_clk) i_rst_n && i_ref_grant && ref_cmd.cmd == CMD_PDE);
+    cp_down_withdrawn :
+    cover property (@(posedge i_clk) i_rst_n && ref_withdraw && ref_cmd.cmd == CMD_PDE);
+    cp_self_withdrawn :
+    cover property (@(posedge i_clk) i_rst_n && ref_withdraw && ref_cmd.cmd == CMD_SRE);
     cp_down_exit :
     cover property (@(posedge i_clk) i_rst_n && i_ref_grant && ref_cmd.cmd == CMD_PDX);
     cp_self_owed :
