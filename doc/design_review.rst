@@ -12,9 +12,11 @@ second reading of the revised plan produced cases S1 to S4, each of which held
 for the plan. The later change to write drains and to the self-refresh exit
 was reviewed in the same way, which gave cases T1 to T12, and the later
 changes to the init sequence, the wait bound and the order of requests at the
-age limit gave cases U1 to U7. The last column names the tests and model runs
-that cover each case. Tests are entries of ``make test``, Murphi runs are part
-of ``make model``, and the formal refresh proof is part of ``make formal``.
+age limit gave cases U1 to U7. Case V1 was found by a failing test rather
+than by a review, and is recorded in the same form. The last column names the
+tests and model runs that cover each case. Tests are entries of ``make
+test``, Murphi runs are part of ``make model``, and the formal refresh proof
+is part of ``make formal``.
 
 2. First review
 ===============
@@ -216,3 +218,23 @@ specification (section 7.2), the count of f fallbacks at the reset limits, the
 ledger that stays saturated at the pull-in floor, tEXIT of 293 cycles and the
 PDX term of 3, the entry hold of 142 cycles after a refresh command in the init
 sequence, and refresh commands of the table that are not paid into the ledger.
+
+6. Idle entry against arriving work
+===================================
+
+The case below came from a test that failed on the shipped RTL. Section 7.4
+now states in which cycles work that reaches a channel stops an idle entry,
+and the refresh manager follows it.
+
+==== ============================================ ======== ============================================ ==========================
+Case Failing case                                 Severity Fix                                          Covered by
+==== ============================================ ======== ============================================ ==========================
+V1   Per-bank mode, four channels. A write        high     An idle entry (PDE, or SRE without a         top_pde_refpb_4ch,
+     reaches channel 3 in the cycle in which its           request) granted in the cycle that work      top_entry_window_*
+     power-down entry on the idle time is                  reaches the queue inputs is withdrawn. The
+     granted. PDE is placed on the PHY in the              channel drops it at its PHY register, the
+     next cycle with the write queued, and the             manager returns to idle and the arbiter's
+     write's WR waits for the exit 14 cycles               rank leaves the power state a cycle later.
+     later. An idle SRE has the same one-cycle             Work queued earlier already held the offer
+     window.                                               back.
+==== ============================================ ======== ============================================ ==========================
