@@ -167,7 +167,8 @@ Offset      Name              Access Fields
 0x020C      SCHED_WMARK       RW     6:0 high watermark, 14:8 low watermark
 0x0210      HIST_CTRL         RW     3:0 latency bin width as log2 of engine cycles
 0x0214      REF_LIMITS        RO     7:4 postpone, 11:8 pull-in, 16:12 fallback threshold in
-                                     force (section 7.4)
+                                     force: postpone 1 to 8, pull-in up to 8 and in per-bank
+                                     mode at least 2 - postpone, threshold as written (7.4)
 0x0400+4i   TIMING[i]         RW     15:0 value in tCK, ``timing_e`` order
 0x0800+8i   INIT[i] word 0    RW     3:0 cmd, 5:4 bg, 7:6 ba, 13:8 col, 31:16 delay in tCK
 0x0804+8i   INIT[i] word 1    RW     16:0 row
@@ -192,6 +193,7 @@ the device of section 7.3, so a test can skip programming it.
 Register           Reset value
 ================== ==================================================================
 REF_CTRL           enable 1, all-bank mode, postpone 8, pull-in 8, fallback 4
+REF_LIMITS         postpone 8, pull-in 8, fallback 4 (values in force of REF_CTRL)
 REF_IDLE           0 (power-down and self-refresh on idle are off)
 SCHED_AGE          256
 SCHED_WMARK        high 48, low 16
@@ -513,16 +515,47 @@ tREFI. In per-bank modes the accrual of bank ``k`` is staggered to
 accrues at the same time, so one REFAB per tREFI keeps the ledger level. A
 REFPB pays one for its bank and a REFAB pays one for every bank. The owed count
 rises to at most the postpone limit and falls to at least minus the pull-in
-limit, both 0 to 8, and saturates at that floor. When a bank reaches the
-postpone limit its refresh is forced. In per-bank mode, when more banks are
-forced at once than the fallback threshold of REF_CTRL, the manager falls back
-to PREAB and REFAB. It is blocked for new activates, closed
-once its piece in progress ends, and refreshed before any other command.
-Per-bank mode is supported with a postpone limit plus pull-in limit above
-floor(B / (tREFI / 2)) + 1 of section 7.2, with B taken at those limits, which
-is six or more with the reset timing table and SCHED_AGE.
-Below that, fallbacks can follow each other with no room for an activate,
-and the engine does not refuse such settings.
+limit, and saturates at that floor. When a bank reaches the postpone limit its
+refresh is forced. In per-bank mode, when more banks are forced at once than
+the fallback threshold, the manager falls back to PREAB and REFAB. A forced
+bank is blocked for new activates, closed once its piece in progress ends, and
+refreshed before any other command.
+
+The manager works with the limits in force, which REF_LIMITS shows, while
+REF_CTRL reads back the values written. Every rule of this specification that
+names the postpone limit P, the pull-in limit Q or the fallback threshold means
+its value in force. The values in force are formed from REF_CTRL as listed
+below.
+
+=================== ================================================================
+Limit               Value in force
+=================== ================================================================
+Postpone limit P    The value written, raised to 1 and capped at 8
+Pull-in limit Q     The value written, capped at 8, and in per-bank mode (not in
+                    round-robin mode) raised to 2 - P when it is below that
+Fallback threshold  The value written
+=================== ================================================================
+
+A postpone limit of 0 would force a refresh that is not yet owed. Above 8 the
+ledger could owe more than the device's debt limit, or hold more pulled-in
+refreshes than the device credits. In per-bank mode P + Q is at least two, so a
+fallback REFAB takes every bank that owed P - 1 to P - 2, and the next fallback
+needs a further accrual of a bank that owed P at this one. Of three successive
+fallbacks the first and the last are therefore at least tREFI apart, whatever
+the threshold. With P + Q of one, as with a
+postpone limit of 1 and a pull-in limit of 0, each REFAB would leave the banks
+where they stood, every accrual (one per tREFI / NUM_BANKS) could force a
+fallback, and the REFABs would follow each other with no room for an activate.
+A change of REF_CTRL is in force, in the manager and in REF_LIMITS, from the
+second engine cycle after the write.
+
+With these values the channel meets every refresh deadline and every read and
+write issues within the wait bound of section 7.2, for every value of REF_CTRL
+and SCHED_AGE and for every timing table on which refresh leaves room for
+other commands. That condition is tREFab < tREFI in all-bank mode, tREFpb +
+2 * tREFab < tREFI in per-bank mode and tREFpb < tREFI in round-robin mode,
+with the refresh costs of section 7.2. The reset timing table gives 297, 749
+and 155 tCK against 3120.
 
 Round-robin mode is the strict bank-order refresh of a standard device, used
 as the baseline in "Improving DRAM Performance by Parallelizing Refreshes with
