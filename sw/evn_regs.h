@@ -106,6 +106,11 @@
 #define EVN_REF_MODE_PER_BANK      1u
 #define EVN_REF_MODE_ROUND_ROBIN   2u
 
+/* Fields of REF_LIMITS, read from a register value */
+#define EVN_REF_LIMITS_POSTPONE(v) (((uint32_t)(v) >> 4) & 0xFu)
+#define EVN_REF_LIMITS_PULLIN(v)   (((uint32_t)(v) >> 8) & 0xFu)
+#define EVN_REF_LIMITS_FALLBACK(v) (((uint32_t)(v) >> 12) & 0x1Fu)
+
 #define EVN_REF_IDLE_PD(n)         ((uint32_t)(n) & 0xFFFFu)
 #define EVN_REF_IDLE_SR(n)         (((uint32_t)(n) & 0xFFFFu) << 16)
 
@@ -116,6 +121,7 @@
 
 /* Reset values */
 #define EVN_REF_CTRL_RESET         0x00004881u
+#define EVN_REF_LIMITS_RESET       0x00004880u
 #define EVN_SCHED_AGE_RESET        256u
 #define EVN_SCHED_WMARK_RESET      0x00001030u
 #define EVN_HIST_CTRL_RESET        4u

@@ -330,7 +330,7 @@ module fv_refresh
   logic                        self_level_ok;
   logic signed [   OWED_W+1:0] self_level;
 
-  assign self_level = $signed({2'b00, cfg.postpone_limit}) - 2;
+  assign self_level = $signed({2'b00, u_refresh.limits_r.postpone}) - 2;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || !(i_init_done && cfg.enable) || cfg.mode == REF_ALL_BANK) begin

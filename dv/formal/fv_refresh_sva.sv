@@ -54,20 +54,21 @@ module fv_refresh_sva
   // ==========================================================================
   // Limits
   // ==========================================================================
-  // A postpone limit of zero still lets one refresh be owed before it is
-  // forced, as in the ledger.
-  level_t                 force_level;
-  level_t                 floor_level;
-  level_t                 enter_level;
-  logic                   run;
-  logic   [NUM_BANKS-1:0] over;
-  logic   [NUM_BANKS-1:0] at_limit;
+  ref_limits_t                 limits;
+  level_t                      force_level;
+  level_t                      floor_level;
+  level_t                      enter_level;
+  logic                        run;
+  logic        [NUM_BANKS-1:0] over;
+  logic        [NUM_BANKS-1:0] at_limit;
 
   assign run = i_init_done && i_cfg.enable;
-  assign force_level = (i_cfg.postpone_limit == '0) ? level_t'(1)
-                       : level_t'({1'b0, i_cfg.postpone_limit});
-  assign floor_level = -level_t'({1'b0, i_cfg.pullin_limit});
-  assign enter_level = level_t'({1'b0, i_cfg.postpone_limit}) - level_t'(2);
+  assign limits = ref_limits(
+      i_cfg.mode, i_cfg.postpone_limit, i_cfg.pullin_limit, i_cfg.fallback_threshold
+  );
+  assign force_level = level_t'({1'b0, limits.postpone});
+  assign floor_level = -level_t'({1'b0, limits.pullin});
+  assign enter_level = level_t'({1'b0, limits.postpone}) - level_t'(2);
 
   always_comb begin
     for (int b = 0; b < NUM_BANKS; b++) begin
@@ -281,7 +282,7 @@ module fv_refresh_sva
 
   assign forced_refpb  = i_ref_grant && o_ref_forced && o_ref.cmd == CMD_REFPB;
   assign forced_refab  = i_ref_grant && o_ref_forced && o_ref.cmd == CMD_REFAB;
-  assign limit_reached = run && (at_limit != '0) && i_cfg.postpone_limit != '0;
+  assign limit_reached = run && (at_limit != '0) && limits.postpone != '0;
 
   // ==========================================================================
   // Assertions

@@ -118,6 +118,18 @@ module evn_refresh
   end
 
   // ==========================================================================
+  // Limits in force
+  // ==========================================================================
+  // These follow the configuration and need no reset, since the ledger is
+  // cleared until refresh runs.
+  ref_limits_t limits_r;
+
+  always_ff @(posedge i_clk) begin
+    limits_r <=
+        ref_limits(i_cfg.mode, i_cfg.postpone_limit, i_cfg.pullin_limit, i_cfg.fallback_threshold);
+  end
+
+  // ==========================================================================
   // Ledger
   // ==========================================================================
   logic                  run;
@@ -142,8 +154,8 @@ module evn_refresh
       .i_hold     (self_r),
       .i_all_bank (mode_all),
       .i_trefi    (i_trefi),
-      .i_postpone (i_cfg.postpone_limit),
-      .i_pullin   (i_cfg.pullin_limit),
+      .i_postpone (limits_r.postpone),
+      .i_pullin   (limits_r.pullin),
       .i_paid     (paid),
       .i_exit_self(self_exit),
       .o_accrue   (accrue),
@@ -187,9 +199,8 @@ module evn_refresh
   logic                   fallback_r;
   logic   [  COUNT_W-1:0] forced_count;
 
-  assign force_level = (i_cfg.postpone_limit == '0) ? level_t'(1)
-                       : level_t'({1'b0, i_cfg.postpone_limit});
-  assign floor_level = -level_t'({1'b0, i_cfg.pullin_limit});
+  assign force_level = level_t'({1'b0, limits_r.postpone});
+  assign floor_level = -level_t'({1'b0, limits_r.pullin});
 
   always_comb begin
     forced_count = '0;
@@ -212,7 +223,7 @@ module evn_refresh
         pull_r[b]   <= run && (level_t'(owed[b]) > floor_level);
       end
       fallback_r <= run && !mode_round && (mode_all ? (forced_count != '0)
-                                                    : (32'(forced_count) > 32'(i_cfg.fallback_threshold)));
+                                                    : (32'(forced_count) > 32'(limits_r.fallback)));
       accrue_r <= |accrue;
     end
   end
@@ -236,8 +247,8 @@ module evn_refresh
   ) u_power (
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
-      .i_postpone   (i_cfg.postpone_limit),
-      .i_pullin     (i_cfg.pullin_limit),
+      .i_postpone   (limits_r.postpone),
+      .i_pullin     (limits_r.pullin),
       .i_pd_idle    (i_cfg.pd_idle),
       .i_sr_idle    (i_cfg.sr_idle),
       .i_sr_request (i_cfg.sr_request),
@@ -278,7 +289,7 @@ module evn_refresh
     logic [NUM_BANKS-1:0] due_free;
     logic [NUM_BANKS-1:0] pull_free;
     due_free = due_r & ~i_rd_pending & ~(i_drain ? i_wr_pending : '0);
-    pull_free = pull_r & ~i_rd_pending & ~i_wr_pending & ((i_cfg.pullin_limit != '0) ? '1 : '0);
+    pull_free = pull_r & ~i_rd_pending & ~i_wr_pending & ((limits_r.pullin != '0) ? '1 : '0);
     candidate = self_go ? high : (due_free | pull_free);
     forced_candidate = forced_r;
   end
@@ -457,7 +468,7 @@ module evn_refresh
           state_nxt = REF_CLOSE;
           kind_nxt  = KIND_DUE;
           all_nxt   = 1'b1;
-        end else if (mode_all && all_pull && (i_cfg.pullin_limit != '0) && !work) begin
+        end else if (mode_all && all_pull && (limits_r.pullin != '0) && !work) begin
           state_nxt = REF_CLOSE;
           kind_nxt  = KIND_PULL;
           all_nxt   = 1'b1;
@@ -860,8 +871,8 @@ module evn_refresh
   logic                   high_now;
   logic                   forced_now;
 
-  assign exit_level  = level_t'({1'b0, i_cfg.postpone_limit}) - level_t'(1);
-  assign enter_level = level_t'({1'b0, i_cfg.postpone_limit}) - level_t'(2);
+  assign exit_level  = level_t'({1'b0, limits_r.postpone}) - level_t'(1);
+  assign enter_level = level_t'({1'b0, limits_r.postpone}) - level_t'(2);
 
   always_comb begin
     over_entry_now = 1'b0;

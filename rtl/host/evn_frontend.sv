@@ -150,6 +150,24 @@ module evn_frontend
   assign halted = err_desc_r || err_cq_r;
 
   // ==========================================================================
+  // Refresh limits in force
+  // ==========================================================================
+  ref_limits_t ref_limits_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ref_limits_r <= ref_limits(REF_ALL_BANK, LIMIT_W'(8), LIMIT_W'(8), 5'd4);
+    end else begin
+      ref_limits_r <= ref_limits(
+          ref_mode_e'(ref_ctrl_r[REF_MODE_LSB+:2]),
+          ref_ctrl_r[REF_POSTPONE_LSB+:LIMIT_W],
+          ref_ctrl_r[REF_PULLIN_LSB+:LIMIT_W],
+          ref_ctrl_r[REF_FALLBACK_LSB+:5]
+      );
+    end
+  end
+
+  // ==========================================================================
   // AXI4-Lite write channel
   // ==========================================================================
   logic                   awready;
@@ -524,6 +542,10 @@ module evn_frontend
       REG_MASK_BA0: local_value = 32'(mask_r[4]);
       REG_MASK_BA1: local_value = 32'(mask_r[5]);
       REG_REF_CTRL: local_value = 32'(ref_ctrl_r);
+      REG_REF_LIMITS:
+      local_value = (32'(ref_limits_r.postpone) << REF_POSTPONE_LSB)
+                    | (32'(ref_limits_r.pullin) << REF_PULLIN_LSB)
+                    | (32'(ref_limits_r.fallback) << REF_FALLBACK_LSB);
       REG_REF_IDLE: local_value = ref_idle_r;
       REG_SCHED_AGE: local_value = 32'(sched_age_r);
       REG_SCHED_WMARK: local_value = 32'(sched_wmark_r);

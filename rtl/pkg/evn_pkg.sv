@@ -157,6 +157,12 @@ package evn_pkg;
   } ref_cfg_t;
 
   typedef struct packed {
+    logic [LIMIT_W-1:0] postpone;
+    logic [LIMIT_W-1:0] pullin;
+    logic [4:0]         fallback;
+  } ref_limits_t;
+
+  typedef struct packed {
     logic [15:0] age_cap;
     logic [6:0]  wq_high;
     logic [6:0]  wq_low;
@@ -335,6 +341,32 @@ package evn_pkg;
     logic [DIM_W+1:0] bytes;
     bytes = {2'b00, dim >> 1} + (DIM_W + 2)'(4 + 31);
     return NBURST_W'(bytes >> 5);
+  endfunction
+
+  // Refresh limits in force. The manager and the REF_LIMITS read both take
+  // their values from here.
+  localparam int LIMIT_MAX = 8;
+
+  function automatic ref_limits_t ref_limits(
+      input ref_mode_e mode, input logic [LIMIT_W-1:0] postpone, input logic [LIMIT_W-1:0] pullin,
+      input logic [4:0] fallback);
+    ref_limits_t limits;
+    limits.postpone = (postpone == '0) ? LIMIT_W'(1) : postpone;
+    limits.pullin   = pullin;
+    limits.fallback = fallback;
+    if (postpone > LIMIT_W'(LIMIT_MAX)) begin
+      limits.postpone = LIMIT_W'(LIMIT_MAX);
+    end
+    if (pullin > LIMIT_W'(LIMIT_MAX)) begin
+      limits.pullin = LIMIT_W'(LIMIT_MAX);
+    end
+
+    // A fallback REFAB must pay ahead a bank that owes one less than the
+    // postpone limit, or fallbacks could follow every accrual.
+    if (mode == REF_PER_BANK && limits.postpone == LIMIT_W'(1) && pullin == '0) begin
+      limits.pullin = LIMIT_W'(1);
+    end
+    return limits;
   endfunction
 
 endpackage
