@@ -394,18 +394,23 @@ the piece in progress in its bank group are also offered ahead of every other
 column command. The read then waits for the bursts of that piece, not for
 the commands of younger requests in other bank groups.
 
-With no power state acting on the channel, a read or write is issued (the
-last burst of a read piece) within B engine cycles of its acceptance. Timing
-values are in tCK, two to an engine cycle, and divisions round up unless
-stated otherwise::
+A read or write is issued (the last burst of a read piece) within B engine
+cycles of its acceptance, not counting the cycles from SRE to SRX and from PDE
+to PDX. Timing values are in tCK, two to an engine cycle, and divisions round
+up unless stated otherwise::
 
-    B      = SCHED_AGE + S + 8 * WQ_DEPTH + R
+    B      = SCHED_AGE + S + 8 * WQ_DEPTH + R + X
     S      = ((RQ_DEPTH + 1) * tPIECE + WQ_DEPTH * tWRITE) / 2 + 8
     tPIECE = max(tRC, tRP + max(tRAS, tRCD + (N - 1) * tCCD_L + tRTP))
     tWRITE = max(tRC, tRP + max(tRAS, tRCD + tWR))
     R      = (n * tREF + f * tREFab) / 2
-    n      = floor(B / (tREFI / 2)) + 1 + P + Q
-    f      = floor(B / (tREFI / 2)) + 2
+    X      = s * tEXIT + d * tXP / 2
+    a      = floor(2 * (B + D) / tREFI) + 1
+    n      = a + P + Q
+    f      = a + 1 when a < P + Q, otherwise 2 * a
+
+B is the smallest value that meets these terms, so the refreshes that fall in
+the cycles of every term, the power-state terms included, are counted.
 
 The service term S covers the requests accepted ahead of the request once it
 is past the age cap, each taken as a row miss in the request's own bank, and
@@ -414,38 +419,43 @@ count of the largest record, ceil((4 + DIM_LIMIT / 2) / 32), which is 9. The
 8 cycles cover the pick pipeline. The third term is the drain hold.
 
 The refresh term R counts every refresh that covers the request's bank
-within the B cycles. Each costs tREF, which is tREFab = tRPab + tRFCab for a
-REFAB and tRP + tRFCpb for a REFPB. The bank accrues at most
-floor(B / (tREFI / 2)) + 1 refreshes in that window, and its owed count can
-fall by at most P + Q, the postpone limit plus the pull-in limit, so n bounds
-the refreshes paid from its ledger. In round-robin mode P + Q is replaced by
-one, for a refresh that accrued just before the window. B is the smallest
-value that meets these terms.
+within its wait. Each costs tREF, which is tREFab = tRPab + tRFCab for a
+REFAB and tRP + tRFCpb for a REFPB. The bank accrues at most a refreshes in
+the wait, and its owed count can fall by at most P + Q, the postpone limit
+plus the pull-in limit in force (section 7.4), so n bounds the refreshes paid
+from its ledger. In round-robin mode P + Q is replaced by one, for a refresh
+that accrued just before the wait.
 
 The term f counts the fallback REFABs of per-bank mode and is zero in the
 other modes. A fallback REFAB that finds the bank at the pull-in floor is not
 paid from its ledger, so these are counted apart, each at the REFAB cost, and
-n is taken at the REFPB cost. Every fallback pays one from each bank above
-the floor. The bank forced for the last fallback in the window owed at most
-P when the window began, and while a bank accrues fewer than P + Q times in
-the window it cannot rise from the floor to P, so that bank was paid by every
-earlier fallback. At most floor(B / (tREFI / 2)) + 1 fallbacks therefore
-precede the last one, whatever the fallback threshold. The bound for per-bank
-mode holds when floor(B / (tREFI / 2)) + 1 is less than P + Q, which the reset
-settings meet with 5 against 16. The ledger does not count such a REFAB
+n is taken at the REFPB cost. Two counts hold, whatever the fallback
+threshold. The bank forced for the last fallback in the wait owed at most P
+when the wait began, and while a bank accrues fewer than P + Q times it
+cannot rise from the floor to P, so when a is less than P + Q that bank was
+paid by every earlier fallback, and at most a fallbacks precede the last one.
+For any a, the first and the third of three successive fallbacks are at least
+tREFI apart (section 7.4), so at most 2 * a fallbacks fall in the wait. The
+second count rests on P + Q of two or more, which the limits in force of
+per-bank mode always meet. The ledger does not count a REFAB at the floor
 instead. A device credits at most eight pulled-in refreshes, the largest
 pull-in limit, so at that limit a ledger taken below the floor would show one
 refresh less than the device owes.
 
-A power state adds a term for a request queued through it. The cycles from
-SRE to SRX and from PDE to PDX are not counted in its wait, each SRX adds
-tEXIT = (tRPab + tXSR + tRFCab) / 2 engine cycles for the PREAB ahead of SRE,
-the wait after SRX and the exit refresh, and each PDX adds tXP / 2. With the
-reset timing table tEXIT is 293 cycles and a PDX adds 3.
+The term X covers the power states that the request is queued through, with
+s SRX and d PDX in its wait. Each SRX adds tEXIT = (tRPab + tXSR + tRFCab) / 2
+engine cycles for the PREAB ahead of SRE, the wait after SRX and the exit
+refresh, and each PDX adds tXP / 2. With the reset timing table tEXIT is 293
+cycles and a PDX adds 3. The ledger stops in self-refresh but runs in
+power-down, so the D cycles from PDE to PDX in the wait count towards a,
+although they are not part of B.
 
-The table below gives the terms for the reset timing table (tPIECE = 68 tCK,
-tWRITE = 58 tCK), the reset SCHED_AGE of 256 and the reset postpone and
-pull-in limits of 8, in engine cycles for the default build.
+The bound holds for every value of REF_CTRL and SCHED_AGE. It is finite for
+the timing tables of section 7.4 on which refresh leaves room for other
+commands, because R then grows more slowly than B. The table below gives the
+terms for the reset timing table (tPIECE = 68 tCK, tWRITE = 58 tCK), the
+reset SCHED_AGE of 256 and the reset postpone and pull-in limits of 8, in
+engine cycles for the default build, for a wait with no power state.
 
 =================== ======= ======== ======= ======= ======= ==============
 Refresh mode        S       Hold     n       f       R       B
@@ -454,6 +464,18 @@ All-bank            4,074   512      22      0       3,267   8,109
 Per-bank            4,074   512      21      6       2,519   7,361
 Round-robin         4,074   512      5       0       388     5,230
 =================== ======= ======== ======= ======= ======= ==============
+
+With the same settings, a wait through one or two self-refresh stays has the
+bound below. Two stays in per-bank mode add an accrual to the wait, so n
+becomes 22 and f becomes 7.
+
+=================== =============== ===============
+Refresh mode        B, one SRX      B, two SRX
+=================== =============== ===============
+All-bank            8,402           8,695
+Per-bank            7,654           8,173
+Round-robin         5,523           5,816
+=================== =============== ===============
 
 The age of a request stops at 65,535 engine cycles. While B is below that,
 only a power state can hold a request so long (a self-refresh request that
@@ -543,11 +565,9 @@ fallback REFAB takes every bank that owed P - 1 to P - 2, and the next fallback
 needs a further accrual of a bank that owed P at this one. Of three successive
 fallbacks the first and the last are therefore at least tREFI apart, whatever
 the threshold. With P + Q of one, as with a
-postpone limit of 1 and a pull-in limit of 0, each REFAB would leave the banks
-where they stood, every accrual (one per tREFI / NUM_BANKS) could force a
+postpone limit of 1 and a pull-in limit of 0, each REFAB would leave every
+bank at the floor where it stood, every accrual (one per tREFI / NUM_BANKS) could force a
 fallback, and the REFABs would follow each other with no room for an activate.
-A change of REF_CTRL is in force, in the manager and in REF_LIMITS, from the
-second engine cycle after the write.
 
 With these values the channel meets every refresh deadline and every read and
 write issues within the wait bound of section 7.2, for every value of REF_CTRL
