@@ -83,28 +83,58 @@ module fv_sched_sva
 );
 
   // ==========================================================================
-  // Bound past the age cap
+  // Wait bound
   // ==========================================================================
-  // With RESET_TIMING the bound comes from the scheduling rules for the reset
-  // timing table (68 tCK a piece miss, 58 a write miss), the reset SCHED_AGE
-  // of 256 and all-bank refresh with postpone and pull-in limits of 8 (297 tCK
-  // a REFAB, 1560 cycles a tREFI). The refreshes that fall in the wait lengthen
-  // it, so their count is iterated to its fixed point.
-  function automatic int reset_timing_bound(input int rq_depth, input int wq_depth);
-    int base;
-    int bound;
-    int last;
-    base  = 256 + ((rq_depth + 1) * 68 + wq_depth * 58 + 1) / 2 + 8 + 8 * wq_depth;
-    bound = base;
-    do begin
-      last  = bound;
-      bound = base + ((last / 1560 + 1 + 16) * 297 + 1) / 2;
-    end while (bound != last);
-    return bound - 256;
-  endfunction
+  // With RESET_TIMING the bound is B of the scheduling rules at the reset
+  // timing table (68 tCK a piece miss, 58 a write miss, 297 a REFAB, 155 a
+  // REFPB, a tREFI of 3120, 293 cycles an SRX and 3 a PDX), for the age cap
+  // in use and the power states and power-down cycles of the wait. The
+  // refresh settings are not seen here, so the largest B over the three modes
+  // and every postpone plus pull-in limit in force is taken. All-bank mode
+  // is largest at a room of 16, while per-bank mode's fallback term is not
+  // monotonic in the room, so every room is tried.
+`ifndef FORMAL
+  localparam int REFAB_TCK = 297;
+  localparam int REFPB_TCK = 155;
+  localparam int REFI_TCK = 3120;
 
-  localparam int BOUND = RESET_TIMING ? reset_timing_bound(RQ_DEPTH, WQ_DEPTH) : CAP_BOUND;
-  localparam int WAIT_W = $clog2(CAP_MAX + BOUND + 1) + 1;
+  function automatic int unsigned reset_wait_bound(input int unsigned age, input int unsigned srx,
+                                                   input int unsigned pdx, input int unsigned down);
+    int unsigned fixed;
+    int unsigned worst;
+    fixed = age + ((RQ_DEPTH + 1) * 68 + WQ_DEPTH * 58 + 1) / 2 + 8 + 8 * WQ_DEPTH
+            + srx * SR_EXIT + pdx * PD_EXIT;
+    worst = 0;
+    for (int mode = 0; mode < 3; mode++) begin
+      for (int room = 1; room <= 16; room++) begin
+        int unsigned bound;
+        int unsigned last;
+        int unsigned accruals;
+        int unsigned fallbacks;
+        if ((mode == 0 && room != 16) || (mode == 1 && room < 2) || (mode == 2 && room != 1)) begin
+          continue;
+        end
+        bound = fixed;
+        do begin
+          last      = bound;
+          accruals  = 2 * (last + down) / REFI_TCK + 1;
+          fallbacks = (accruals < room) ? accruals + 1 : 2 * accruals;
+          unique case (mode)
+            0: bound = fixed + ((accruals + room) * REFAB_TCK + 1) / 2;
+            1: bound = fixed + ((accruals + room) * REFPB_TCK + fallbacks * REFAB_TCK + 1) / 2;
+            default: bound = fixed + ((accruals + 1) * REFPB_TCK + 1) / 2;
+          endcase
+        end while (bound != last);
+        if (bound > worst) begin
+          worst = bound;
+        end
+      end
+    end
+    return worst;
+  endfunction
+`endif
+
+  localparam int WAIT_W = RESET_TIMING ? 20 : $clog2(CAP_MAX + CAP_BOUND + 1) + 1;
   localparam int BANK_IDX_W = $clog2(NUM_BANKS);
   localparam int BA_USED_W = (BANK_IDX_W > BG_W) ? BANK_IDX_W - BG_W : BANK_IDX_W;
   localparam int ENTRY_W = $clog2(TAG_ENTRIES);
@@ -117,15 +147,21 @@ module fv_sched_sva
   // ==========================================================================
   // The wait bound leaves out the cycles from SRE to SRX and from PDE to PDX,
   // and each SRX or PDX adds its exit time. SR_EXIT and PD_EXIT are the
-  // scheduling rules' figures for the reset timing table.
+  // scheduling rules' figures for the reset timing table. The ledger runs
+  // in power-down, so those cycles are also counted apart.
   logic              stay_r;
+  logic              stay_down_r;
   logic              stay_start;
   logic              stay_end;
+  logic              stay_srx;
+  logic              stay_pdx;
   logic [WAIT_W-1:0] stay_extra;
 
   always_comb begin
     stay_start = 1'b0;
     stay_end   = 1'b0;
+    stay_srx   = 1'b0;
+    stay_pdx   = 1'b0;
     stay_extra = '0;
     for (int s = 0; s < 2; s++) begin
       if (i_issue_valid[s]) begin
@@ -134,10 +170,12 @@ module fv_sched_sva
         end
         if (i_issue[s].cmd == CMD_SRX) begin
           stay_end   = 1'b1;
+          stay_srx   = 1'b1;
           stay_extra = WAIT_W'(SR_EXIT);
         end
         if (i_issue[s].cmd == CMD_PDX) begin
           stay_end   = 1'b1;
+          stay_pdx   = 1'b1;
           stay_extra = WAIT_W'(PD_EXIT);
         end
       end
@@ -146,11 +184,15 @@ module fv_sched_sva
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      stay_r <= 1'b0;
+      stay_r      <= 1'b0;
+      stay_down_r <= 1'b0;
     end else if (stay_start) begin
       stay_r <= 1'b1;
+      stay_down_r <= i_issue_valid[0] && i_issue[0].cmd == CMD_PDE
+                     || i_issue_valid[1] && i_issue[1].cmd == CMD_PDE;
     end else if (stay_end) begin
-      stay_r <= 1'b0;
+      stay_r      <= 1'b0;
+      stay_down_r <= 1'b0;
     end
   end
 
@@ -171,6 +213,10 @@ module fv_sched_sva
   logic [    WAIT_W-1:0] rd_wait_r;
   logic [    WAIT_W-1:0] rd_awake_r;
   logic [    WAIT_W-1:0] rd_allow_r;
+  logic [          15:0] rd_srx_r;
+  logic [          15:0] rd_pdx_r;
+  logic [    WAIT_W-1:0] rd_down_r;
+  logic [          31:0] rd_limit;
   logic                  rd_push;
   logic                  rd_done;
   logic                  rd_late;
@@ -199,13 +245,19 @@ module fv_sched_sva
     if (!i_rst_n || rd_push) begin
       rd_awake_r <= '0;
       rd_allow_r <= '0;
+      rd_srx_r   <= '0;
+      rd_pdx_r   <= '0;
+      rd_down_r  <= '0;
     end else if (rd_held_r) begin
       rd_awake_r <= add_sat(rd_awake_r, WAIT_W'(!stay_r));
       rd_allow_r <= add_sat(rd_allow_r, stay_extra);
+      rd_srx_r   <= rd_srx_r + 16'(stay_srx && rd_srx_r != '1);
+      rd_pdx_r   <= rd_pdx_r + 16'(stay_pdx && rd_pdx_r != '1);
+      rd_down_r  <= add_sat(rd_down_r, WAIT_W'(stay_r && stay_down_r));
     end
   end
 
-  assign rd_late = rd_held_r && 32'(rd_awake_r) >= 32'(i_cfg.age_cap) + BOUND + 32'(rd_allow_r);
+  assign rd_late = rd_held_r && 32'(rd_awake_r) >= rd_limit;
 
   // ==========================================================================
   // Tracked write burst
@@ -217,6 +269,10 @@ module fv_sched_sva
   logic [          WAIT_W-1:0] wr_wait_r;
   logic [          WAIT_W-1:0] wr_awake_r;
   logic [          WAIT_W-1:0] wr_allow_r;
+  logic [                15:0] wr_srx_r;
+  logic [                15:0] wr_pdx_r;
+  logic [          WAIT_W-1:0] wr_down_r;
+  logic [                31:0] wr_limit;
   logic                        wr_push;
   logic                        wr_done;
   logic                        wr_late;
@@ -246,13 +302,55 @@ module fv_sched_sva
     if (!i_rst_n || wr_push) begin
       wr_awake_r <= '0;
       wr_allow_r <= '0;
+      wr_srx_r   <= '0;
+      wr_pdx_r   <= '0;
+      wr_down_r  <= '0;
     end else if (wr_held_r) begin
       wr_awake_r <= add_sat(wr_awake_r, WAIT_W'(!stay_r));
       wr_allow_r <= add_sat(wr_allow_r, stay_extra);
+      wr_srx_r   <= wr_srx_r + 16'(stay_srx && wr_srx_r != '1);
+      wr_pdx_r   <= wr_pdx_r + 16'(stay_pdx && wr_pdx_r != '1);
+      wr_down_r  <= add_sat(wr_down_r, WAIT_W'(stay_r && stay_down_r));
     end
   end
 
-  assign wr_late = wr_held_r && 32'(wr_awake_r) >= 32'(i_cfg.age_cap) + BOUND + 32'(wr_allow_r);
+  assign wr_late = wr_held_r && 32'(wr_awake_r) >= wr_limit;
+
+  // ==========================================================================
+  // Limits of the tracked requests
+  // ==========================================================================
+`ifdef FORMAL
+  assign rd_limit = 32'(i_cfg.age_cap) + CAP_BOUND + 32'(rd_allow_r);
+  assign wr_limit = 32'(i_cfg.age_cap) + CAP_BOUND + 32'(wr_allow_r);
+`else
+  if (RESET_TIMING) begin : g_reset_limit
+    always_comb begin
+      rd_limit = reset_wait_bound(i_cfg.age_cap, rd_srx_r, rd_pdx_r, rd_down_r);
+      wr_limit = reset_wait_bound(i_cfg.age_cap, wr_srx_r, wr_pdx_r, wr_down_r);
+    end
+
+    // The bound's terms against the figures of the scheduling rules for the
+    // default build, with no power state and with two self-refresh stays
+    initial begin
+      if (RQ_DEPTH == 64 && WQ_DEPTH == 64 && (reset_wait_bound(
+              256, 0, 0, 0
+          ) != 8109 || reset_wait_bound(
+              256, 2, 0, 0
+          ) != 8695)) begin
+        $error("wait bound of %0d and %0d cycles at the reset settings, not 8109 and 8695",
+               reset_wait_bound(256, 0, 0, 0), reset_wait_bound(256, 2, 0, 0));
+      end
+    end
+
+    // the bound stays below the saturation of the wait counts
+    a_limit_range :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      rd_limit < (32'(1) << WAIT_W) - 1 && wr_limit < (32'(1) << WAIT_W) - 1);
+  end else begin : g_cap_limit
+    assign rd_limit = 32'(i_cfg.age_cap) + CAP_BOUND + 32'(rd_allow_r);
+    assign wr_limit = 32'(i_cfg.age_cap) + CAP_BOUND + 32'(wr_allow_r);
+  end
+`endif
 
   // ==========================================================================
   // Hold rule for the tracked read
