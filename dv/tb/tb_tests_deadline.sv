@@ -103,15 +103,17 @@ endtask
 // B of the scheduling rules in engine cycles, the smallest value that meets
 // its terms, from the programmed timing table. refresh_tck is the cost of
 // one refresh paid from the ledger and ledger_room is the postpone plus
-// pull-in limit (one in round-robin mode). fallback_tck is the cost of one
-// fallback REFAB, zero outside per-bank mode.
+// pull-in limit in force (one in round-robin mode). fallback_tck is the cost
+// of one fallback REFAB, zero outside per-bank mode. power_cycles is the sum
+// of the exit terms of the power states in the wait, and power_down the
+// cycles spent in power-down, in which the ledger still accrues.
 function automatic longint unsigned wait_bound(
     int unsigned age, int unsigned refresh_tck, int unsigned ledger_room,
-    int unsigned fallback_tck = 0, int unsigned max_bursts = 9);
+    int unsigned fallback_tck = 0, int unsigned max_bursts = 9, longint unsigned power_cycles = 0,
+    longint unsigned power_down = 0);
   longint unsigned piece_tck;
   longint unsigned write_tck;
   longint unsigned service;
-  longint unsigned half_refi;
   longint unsigned fixed;
   longint unsigned bound;
   longint unsigned next;
@@ -123,15 +125,16 @@ function automatic longint unsigned wait_bound(
   if (write_tck < timing_now[T_RAS]) write_tck = timing_now[T_RAS];
   write_tck += timing_now[T_RP];
   if (write_tck < timing_now[T_RC]) write_tck = timing_now[T_RC];
-  service   = ((RQ_DEPTH + 1) * piece_tck + WQ_DEPTH * write_tck + 1) / 2 + 8;
-  half_refi = (timing_now[T_REFI] + 1) / 2;
-  fixed     = age + service + 8 * WQ_DEPTH;
-  bound     = fixed;
+  service = ((RQ_DEPTH + 1) * piece_tck + WQ_DEPTH * write_tck + 1) / 2 + 8;
+  fixed   = age + service + 8 * WQ_DEPTH + power_cycles;
+  bound   = fixed;
   forever begin
+    longint unsigned accruals;
     longint unsigned refreshes;
     longint unsigned fallbacks;
-    refreshes = bound / half_refi + 1 + ledger_room;
-    fallbacks = (fallback_tck == 0) ? 0 : bound / half_refi + 2;
+    accruals  = 2 * (bound + power_down) / timing_now[T_REFI] + 1;
+    refreshes = accruals + ledger_room;
+    fallbacks = (fallback_tck == 0) ? 0 : (accruals < ledger_room) ? accruals + 1 : 2 * accruals;
     next      = fixed + (refreshes * refresh_tck + fallbacks * fallback_tck + 1) / 2;
     if (next == bound) break;
     bound = next;
@@ -238,8 +241,8 @@ task automatic test_fallback_age();
              256, timing_now[T_RP] + timing_now[T_RFCPB], 1
          )
          ));
-  // Per-bank B with its fallback term, which holds while a bank accrues
-  // fewer than P + Q times within B
+  // Per-bank B with the fallback term of a bank that accrues fewer than
+  // P + Q times within B, which this test is to reach
   bound = wait_bound(
       FALLBACK_AGE,
       timing_now[T_RP] + timing_now[T_RFCPB],
@@ -330,6 +333,174 @@ task automatic test_fallback_age();
   if (worst > bound + 1)
     fail($sformatf("%s: a read waited %0d cycles, B is %0d", name, worst - 1, bound));
   compare_refresh_counters();
+endtask
+
+// ==========================================================================
+// Fallbacks at the lowest limits
+// ==========================================================================
+// Per-bank mode written with postpone 1, pull-in 0 and a fallback threshold
+// of 0, under reads to every bank. Every forced bank falls back to REFAB, and
+// the pull-in limit in force of 1 lets each REFAB pay ahead. The jobs must
+// finish, ACTs must issue between the REFABs, the first and third of any
+// three REFABs must be a tREFI apart, and every read must issue within B at
+// the limits in force. REF_LIMITS is then read against the rule for a sweep
+// of written values, with refresh disabled.
+localparam int unsigned LOW_POSTPONE = 1;
+localparam int unsigned LOW_PULLIN = 0;
+localparam int unsigned LOW_THRESHOLD = 0;
+localparam int unsigned LOW_JOBS = 4;
+localparam int unsigned LOW_REFABS = 6;
+
+function automatic logic [31:0] limits_expected(ref_mode_e mode, int unsigned postpone,
+                                                int unsigned pullin, int unsigned fallback);
+  int unsigned p;
+  int unsigned q;
+  p = (postpone == 0) ? 1 : (postpone > 8) ? 8 : postpone;
+  q = (pullin > 8) ? 8 : pullin;
+  if (mode == REF_PER_BANK && p + q < 2) q = 2 - p;
+  return (32'(p) << REF_POSTPONE_LSB) | (32'(q) << REF_PULLIN_LSB) |
+      (32'(fallback) << REF_FALLBACK_LSB);
+endfunction
+
+bit              act_log_on;
+longint unsigned act_cycles [$];
+
+always @(negedge clk) begin
+  if (rst_n && act_log_on) begin
+    for (int slot = 0; slot < 2; slot++) begin
+      if (device_cmd_valid[0][slot] && phy_cmd[0][slot].cmd == CMD_ACT) act_cycles.push_back(cycle);
+    end
+  end
+end
+
+task automatic test_fallback_low_limits();
+  string                  name;
+  table_info              t;
+  job_spec                specs    [$];
+  int unsigned            every_row[$];
+  longint unsigned        refab_at [$];
+  logic            [31:0] value;
+  logic            [31:0] expected;
+  longint unsigned        bound;
+  longint unsigned        worst;
+  longint unsigned        closest;
+  int                     fewest;
+  int                     next_act;
+  int                     over;
+  name = "fallbacks at postpone 1, pull-in 0 and threshold 0";
+  timing_set.delete();
+  start_phase(ref_ctrl_value(1'b1, REF_PER_BANK, LOW_POSTPONE, LOW_PULLIN, LOW_THRESHOLD));
+  reg_write(REG_SCHED_AGE, FALLBACK_AGE);
+  reg_read(REG_REF_LIMITS, value);
+  expected = limits_expected(REF_PER_BANK, LOW_POSTPONE, LOW_PULLIN, LOW_THRESHOLD);
+  if (value != expected)
+    fail($sformatf("%s: REF_LIMITS reads 0x%08h, not 0x%08h", name, value, expected));
+
+  bound = wait_bound(
+      FALLBACK_AGE,
+      timing_now[T_RP] + timing_now[T_RFCPB],
+      expected[REF_POSTPONE_LSB+:4] + expected[REF_PULLIN_LSB+:4],
+      timing_now[T_RPAB] + timing_now[T_RFCAB]
+  );
+  $display("%s: B is %0d cycles at the limits in force", name, bound);
+
+  t = new_table(0, 34'h0010_0000, 4096, 128, 4);
+  load_table(t, every_row);
+  program_table(t);
+  enable_engine();
+  bound_pieces.delete();
+  bound_open.delete();
+  act_cycles.delete();
+  bound_log_on = 1'b1;
+  act_log_on   = 1'b1;
+  clear_power_events();
+  power_log_on = 1'b1;
+  for (int i = 0; i < LOW_JOBS; i++) specs.push_back(new_spec(0, 64, 48, 64, i[0]));
+  run_jobs(specs);
+  wait_jobs(1_000_000);
+  wait_cycles(64);
+  bound_log_on = 1'b0;
+  act_log_on = 1'b0;
+  power_log_on = 1'b0;
+
+  // Every read within B
+  worst = 0;
+  over = 0;
+  foreach (bound_pieces[p]) begin
+    longint unsigned elapsed;
+    if (bound_pieces[p].issued == 0) begin
+      fail($sformatf(
+           "%s: piece accepted in cycle %0d has no RD at the PHY", name, bound_pieces[p].accepted));
+      continue;
+    end
+    elapsed = bound_pieces[p].issued - bound_pieces[p].accepted;
+    if (elapsed > worst) worst = elapsed;
+    if (elapsed > bound + 1) over++;
+  end
+  if (over != 0)
+    fail($sformatf(
+         "%s: %0d reads waited past B of %0d, the longest %0d cycles", name, over, bound, worst - 1
+         ));
+
+  // REFAB spacing and the ACTs between them
+  for (int i = 0; i < power_events[0].size(); i++)
+    if (power_events[0][i].cmd == CMD_REFAB) refab_at.push_back(power_events[0][i].cycle);
+  closest  = '1;
+  fewest   = -1;
+  next_act = 0;
+  for (int i = 0; i < refab_at.size(); i++) begin
+    int acts;
+    if (i >= 2 && refab_at[i] - refab_at[i-2] < closest) closest = refab_at[i] - refab_at[i-2];
+    if (i == 0) continue;
+    acts = 0;
+    while (next_act < act_cycles.size() && act_cycles[next_act] <= refab_at[i]) begin
+      if (act_cycles[next_act] > refab_at[i-1]) acts++;
+      next_act++;
+    end
+    if (fewest < 0 || acts < fewest) fewest = acts;
+  end
+  $display(
+      "%s: %0d pieces, %0d ACT, %0d REFAB, fewest ACT between two REFABs %0d, closest first and third of three REFABs %0d cycles, longest wait %0d cycles",
+      name, bound_pieces.size(), act_cycles.size(), refab_at.size(), fewest, closest, worst - 1);
+  if (refab_at.size() < LOW_REFABS)
+    fail($sformatf(
+         "%s: %0d REFAB, %0d needed, so the case was not reached", name, refab_at.size(), LOW_REFABS
+         ));
+  if (fewest == 0) fail($sformatf("%s: two REFABs with no ACT between them", name));
+  if (refab_at.size() >= 3 && 2 * closest < timing_now[T_REFI])
+    fail($sformatf(
+         "%s: three REFABs within %0d cycles, less than a tREFI of %0d tCK",
+         name,
+         closest,
+         timing_now[T_REFI]
+         ));
+  compare_refresh_counters();
+
+  // REF_LIMITS against the rule, REF_CTRL as written
+  for (int m = 0; m < 3; m++) begin
+    for (int p = 0; p < 16; p += 3) begin
+      for (int q = 0; q < 16; q += 5) begin
+        logic [31:0] written;
+        written = ref_ctrl_value(1'b0, ref_mode_e'(m), p, q, (p * 7 + q) % 32);
+        reg_write(REG_REF_CTRL, written);
+        reg_read(REG_REF_CTRL, value);
+        if (value != written)
+          fail($sformatf("%s: REF_CTRL reads 0x%08h after 0x%08h", name, value, written));
+        reg_read(REG_REF_LIMITS, value);
+        expected = limits_expected(ref_mode_e'(m), p, q, (p * 7 + q) % 32);
+        if (value != expected)
+          fail($sformatf(
+               "%s: REF_LIMITS reads 0x%08h after REF_CTRL 0x%08h, not 0x%08h",
+               name,
+               value,
+               written,
+               expected
+               ));
+      end
+    end
+  end
+  reg_write(REG_REF_CTRL, ref_ctrl_value(1'b1, REF_PER_BANK, LOW_POSTPONE, LOW_PULLIN, LOW_THRESHOLD
+            ));
 endtask
 
 // ==========================================================================
