@@ -180,23 +180,23 @@ U3   SCHED_AGE of 65,535 with refresh disabled.   medium   Section 7.2 now says 
      row 1 of bank 0 behind a steady stream of
      hits to the open row 2 of that bank waits
      forever.
-U4   Per-bank mode, 16 banks, postpone 1, pull-in high     Open in the design. Section 7.4 now states   none yet
-     0, fallback threshold 0. Every accrual takes          the supported settings, P + Q above
-     its bank to the postpone limit, and a bank            floor(B / (tREFI / 2)) + 1, and that the
-     accrues every 97.5 cycles while each REFAB            engine does not refuse others.
-     holds the channel for 140. A bank is forced
-     as every REFAB ends, so fallbacks run back
-     to back and no ACT issues. The condition
-     stated for f fails (5 against 1), but the
-     settings are legal.
-U5   Per-bank mode with two self-refresh stays in medium   Open. The power-state terms go inside the    none yet
-     a request's wait. The stated bound adds 2 *           expression for B, so n and f are taken over
-     293 to 7,361, giving 7,947 counted cycles,            the whole counted wait.
-     in which the ledger accrues six times,
-     against the five behind n = 21 and f = 6.
-     Solved with the power terms inside B, n = 22
-     and f = 7 give 8,173. In all-bank mode five
-     stays give 9,723 against 9,574.
+U4   Per-bank mode, 16 banks, postpone 1, pull-in high     The manager works with limits in force,      top_fallback_low_limits,
+     0, fallback threshold 0. Every accrual takes          shown in REF_LIMITS. Postpone is raised to   top_low_limits_per_bank,
+     its bank to the postpone limit, and a bank            1, both limits are capped at 8, and in       top_low_limits_round_robin,
+     accrues every 97.5 cycles while each REFAB            per-bank mode pull-in is raised so that      fv_refresh-prove_per_bank
+     holds the channel for 140. A bank is forced           P + Q is at least two. A fallback REFAB
+     as every REFAB ends, so fallbacks run back            then pays ahead, and the first and third of
+     to back and no ACT issues. The condition              three fallbacks are a tREFI apart (section
+     stated for f fails (5 against 1), but the             7.4). The f term of section 7.2 now also
+     settings are legal.                                   holds at any a, as 2 * a.
+U5   Per-bank mode with two self-refresh stays in medium   The power-state terms are inside the         scheduler checker
+     a request's wait. The stated bound adds 2 *           expression for B, and the power-down cycles  (fv_sched_sva, every test
+     293 to 7,361, giving 7,947 counted cycles,            of the wait count towards the accruals.      of make test),
+     in which the ledger accrues six times,                Section 7.2 gives B with one and two         top_fallback_low_limits
+     against the five behind n = 21 and f = 6.             self-refresh stays. The checker solves B
+     Solved with the power terms inside B, n = 22          for each tracked request from its age cap
+     and f = 7 give 8,173. In all-bank mode five           and power states, over every refresh mode
+     stays give 9,723 against 9,574.                       and limit in force.
 U6   The last MRW carries a delay of 65,535 tCK.  medium   Section 7.5 now states that an entry's delay top_init_wait_4ch
      Read as following its own command, that               follows its command and that refresh is
      delay is not a wait of an entry that follows          issued in every wait from the last MRW on,
