@@ -404,7 +404,7 @@ up unless stated otherwise::
     tPIECE = max(tRC, tRP + max(tRAS, tRCD + (N - 1) * tCCD_L + tRTP))
     tWRITE = max(tRC, tRP + max(tRAS, tRCD + tWR))
     R      = (n * tREF + f * tREFab) / 2
-    X      = s * tEXIT + d * tXP / 2
+    X      = s * tEXIT + d * (tXP / 2)
     a      = floor(2 * (B + D) / tREFI) + 1
     n      = a + P + Q
     f      = a + 1 when a < P + Q, otherwise 2 * a
