@@ -167,7 +167,8 @@ Offset      Name              Access Fields
 0x020C      SCHED_WMARK       RW     6:0 high watermark, 14:8 low watermark
 0x0210      HIST_CTRL         RW     3:0 latency bin width as log2 of engine cycles
 0x0214      REF_LIMITS        RO     7:4 postpone, 11:8 pull-in, 16:12 fallback threshold in
-                                     force (section 7.4)
+                                     force: postpone 1 to 8, pull-in up to 8 and in per-bank
+                                     mode at least 2 - postpone, threshold as written (7.4)
 0x0400+4i   TIMING[i]         RW     15:0 value in tCK, ``timing_e`` order
 0x0800+8i   INIT[i] word 0    RW     3:0 cmd, 5:4 bg, 7:6 ba, 13:8 col, 31:16 delay in tCK
 0x0804+8i   INIT[i] word 1    RW     16:0 row
@@ -192,6 +193,7 @@ the device of section 7.3, so a test can skip programming it.
 Register           Reset value
 ================== ==================================================================
 REF_CTRL           enable 1, all-bank mode, postpone 8, pull-in 8, fallback 4
+REF_LIMITS         postpone 8, pull-in 8, fallback 4 (values in force of REF_CTRL)
 REF_IDLE           0 (power-down and self-refresh on idle are off)
 SCHED_AGE          256
 SCHED_WMARK        high 48, low 16
@@ -392,18 +394,23 @@ the piece in progress in its bank group are also offered ahead of every other
 column command. The read then waits for the bursts of that piece, not for
 the commands of younger requests in other bank groups.
 
-With no power state acting on the channel, a read or write is issued (the
-last burst of a read piece) within B engine cycles of its acceptance. Timing
-values are in tCK, two to an engine cycle, and divisions round up unless
-stated otherwise::
+A read or write is issued (the last burst of a read piece) within B engine
+cycles of its acceptance, not counting the cycles from SRE to SRX and from PDE
+to PDX. Timing values are in tCK, two to an engine cycle, and divisions round
+up unless stated otherwise::
 
-    B      = SCHED_AGE + S + 8 * WQ_DEPTH + R
+    B      = SCHED_AGE + S + 8 * WQ_DEPTH + R + X
     S      = ((RQ_DEPTH + 1) * tPIECE + WQ_DEPTH * tWRITE) / 2 + 8
     tPIECE = max(tRC, tRP + max(tRAS, tRCD + (N - 1) * tCCD_L + tRTP))
     tWRITE = max(tRC, tRP + max(tRAS, tRCD + tWR))
     R      = (n * tREF + f * tREFab) / 2
-    n      = floor(B / (tREFI / 2)) + 1 + P + Q
-    f      = floor(B / (tREFI / 2)) + 2
+    X      = s * tEXIT + d * (tXP / 2)
+    a      = floor(2 * (B + D) / tREFI) + 1
+    n      = a + P + Q
+    f      = a + 1 when a < P + Q, otherwise 2 * a
+
+B is the smallest value that meets these terms, so the refreshes that fall in
+the cycles of every term, the power-state terms included, are counted.
 
 The service term S covers the requests accepted ahead of the request once it
 is past the age cap, each taken as a row miss in the request's own bank, and
@@ -412,38 +419,43 @@ count of the largest record, ceil((4 + DIM_LIMIT / 2) / 32), which is 9. The
 8 cycles cover the pick pipeline. The third term is the drain hold.
 
 The refresh term R counts every refresh that covers the request's bank
-within the B cycles. Each costs tREF, which is tREFab = tRPab + tRFCab for a
-REFAB and tRP + tRFCpb for a REFPB. The bank accrues at most
-floor(B / (tREFI / 2)) + 1 refreshes in that window, and its owed count can
-fall by at most P + Q, the postpone limit plus the pull-in limit, so n bounds
-the refreshes paid from its ledger. In round-robin mode P + Q is replaced by
-one, for a refresh that accrued just before the window. B is the smallest
-value that meets these terms.
+within its wait. Each costs tREF, which is tREFab = tRPab + tRFCab for a
+REFAB and tRP + tRFCpb for a REFPB. The bank accrues at most a refreshes in
+the wait, and its owed count can fall by at most P + Q, the postpone limit
+plus the pull-in limit in force (section 7.4), so n bounds the refreshes paid
+from its ledger. In round-robin mode P + Q is replaced by one, for a refresh
+that accrued just before the wait.
 
 The term f counts the fallback REFABs of per-bank mode and is zero in the
 other modes. A fallback REFAB that finds the bank at the pull-in floor is not
 paid from its ledger, so these are counted apart, each at the REFAB cost, and
-n is taken at the REFPB cost. Every fallback pays one from each bank above
-the floor. The bank forced for the last fallback in the window owed at most
-P when the window began, and while a bank accrues fewer than P + Q times in
-the window it cannot rise from the floor to P, so that bank was paid by every
-earlier fallback. At most floor(B / (tREFI / 2)) + 1 fallbacks therefore
-precede the last one, whatever the fallback threshold. The bound for per-bank
-mode holds when floor(B / (tREFI / 2)) + 1 is less than P + Q, which the reset
-settings meet with 5 against 16. The ledger does not count such a REFAB
+n is taken at the REFPB cost. Two counts hold, whatever the fallback
+threshold. The bank forced for the last fallback in the wait owed at most P
+when the wait began, and while a bank accrues fewer than P + Q times it
+cannot rise from the floor to P, so when a is less than P + Q that bank was
+paid by every earlier fallback, and at most a fallbacks precede the last one.
+For any a, the first and the third of three successive fallbacks are at least
+tREFI apart (section 7.4), so at most 2 * a fallbacks fall in the wait. The
+second count rests on P + Q of two or more, which the limits in force of
+per-bank mode always meet. The ledger does not count a REFAB at the floor
 instead. A device credits at most eight pulled-in refreshes, the largest
 pull-in limit, so at that limit a ledger taken below the floor would show one
 refresh less than the device owes.
 
-A power state adds a term for a request queued through it. The cycles from
-SRE to SRX and from PDE to PDX are not counted in its wait, each SRX adds
-tEXIT = (tRPab + tXSR + tRFCab) / 2 engine cycles for the PREAB ahead of SRE,
-the wait after SRX and the exit refresh, and each PDX adds tXP / 2. With the
-reset timing table tEXIT is 293 cycles and a PDX adds 3.
+The term X covers the power states that the request is queued through, with
+s SRX and d PDX in its wait. Each SRX adds tEXIT = (tRPab + tXSR + tRFCab) / 2
+engine cycles for the PREAB ahead of SRE, the wait after SRX and the exit
+refresh, and each PDX adds tXP / 2. With the reset timing table tEXIT is 293
+cycles and a PDX adds 3. The ledger stops in self-refresh but runs in
+power-down, so the D cycles from PDE to PDX in the wait count towards a,
+although they are not part of B.
 
-The table below gives the terms for the reset timing table (tPIECE = 68 tCK,
-tWRITE = 58 tCK), the reset SCHED_AGE of 256 and the reset postpone and
-pull-in limits of 8, in engine cycles for the default build.
+The bound holds for every value of REF_CTRL and SCHED_AGE. It is finite for
+the timing tables of section 7.4 on which refresh leaves room for other
+commands, because R then grows more slowly than B. The table below gives the
+terms for the reset timing table (tPIECE = 68 tCK, tWRITE = 58 tCK), the
+reset SCHED_AGE of 256 and the reset postpone and pull-in limits of 8, in
+engine cycles for the default build, for a wait with no power state.
 
 =================== ======= ======== ======= ======= ======= ==============
 Refresh mode        S       Hold     n       f       R       B
@@ -452,6 +464,18 @@ All-bank            4,074   512      22      0       3,267   8,109
 Per-bank            4,074   512      21      6       2,519   7,361
 Round-robin         4,074   512      5       0       388     5,230
 =================== ======= ======== ======= ======= ======= ==============
+
+With the same settings, a wait through one or two self-refresh stays has the
+bound below. Two stays in per-bank mode add an accrual to the wait, so n
+becomes 22 and f becomes 7.
+
+=================== =============== ===============
+Refresh mode        B, one SRX      B, two SRX
+=================== =============== ===============
+All-bank            8,402           8,695
+Per-bank            7,654           8,173
+Round-robin         5,523           5,816
+=================== =============== ===============
 
 The age of a request stops at 65,535 engine cycles. While B is below that,
 only a power state can hold a request so long (a self-refresh request that
@@ -513,16 +537,45 @@ tREFI. In per-bank modes the accrual of bank ``k`` is staggered to
 accrues at the same time, so one REFAB per tREFI keeps the ledger level. A
 REFPB pays one for its bank and a REFAB pays one for every bank. The owed count
 rises to at most the postpone limit and falls to at least minus the pull-in
-limit, both 0 to 8, and saturates at that floor. When a bank reaches the
-postpone limit its refresh is forced. In per-bank mode, when more banks are
-forced at once than the fallback threshold of REF_CTRL, the manager falls back
-to PREAB and REFAB. It is blocked for new activates, closed
-once its piece in progress ends, and refreshed before any other command.
-Per-bank mode is supported with a postpone limit plus pull-in limit above
-floor(B / (tREFI / 2)) + 1 of section 7.2, with B taken at those limits, which
-is six or more with the reset timing table and SCHED_AGE.
-Below that, fallbacks can follow each other with no room for an activate,
-and the engine does not refuse such settings.
+limit, and saturates at that floor. When a bank reaches the postpone limit its
+refresh is forced. In per-bank mode, when more banks are forced at once than
+the fallback threshold, the manager falls back to PREAB and REFAB. A forced
+bank is blocked for new activates, closed once its piece in progress ends, and
+refreshed before any other command.
+
+The manager works with the limits in force, which REF_LIMITS shows, while
+REF_CTRL reads back the values written. Every rule of this specification that
+names the postpone limit P, the pull-in limit Q or the fallback threshold means
+its value in force. The values in force are formed from REF_CTRL as listed
+below.
+
+=================== ================================================================
+Limit               Value in force
+=================== ================================================================
+Postpone limit P    The value written, raised to 1 and capped at 8
+Pull-in limit Q     The value written, capped at 8, and in per-bank mode (not in
+                    round-robin mode) raised to 2 - P when it is below that
+Fallback threshold  The value written
+=================== ================================================================
+
+A postpone limit of 0 would force a refresh that is not yet owed. Above 8 the
+ledger could owe more than the device's debt limit, or hold more pulled-in
+refreshes than the device credits. In per-bank mode P + Q is at least two, so a
+fallback REFAB takes every bank that owed P - 1 to P - 2, and the next fallback
+needs a further accrual of a bank that owed P at this one. Of three successive
+fallbacks the first and the last are therefore at least tREFI apart, whatever
+the threshold. With P + Q of one, as with a
+postpone limit of 1 and a pull-in limit of 0, each REFAB would leave every
+bank at the floor where it stood, every accrual (one per tREFI / NUM_BANKS) could force a
+fallback, and the REFABs would follow each other with no room for an activate.
+
+With these values the channel meets every refresh deadline and every read and
+write issues within the wait bound of section 7.2, for every value of REF_CTRL
+and SCHED_AGE and for every timing table on which refresh leaves room for
+other commands. That condition is tREFab < tREFI in all-bank mode, tREFpb +
+2 * tREFab < tREFI in per-bank mode and tREFpb < tREFI in round-robin mode,
+with the refresh costs of section 7.2. The reset timing table gives 297, 749
+and 155 tCK against 3120.
 
 Round-robin mode is the strict bank-order refresh of a standard device, used
 as the baseline in "Improving DRAM Performance by Parallelizing Refreshes with
