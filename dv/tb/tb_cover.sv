@@ -376,6 +376,8 @@ c_sre_with_owed :
 cover property (@(posedge clk) |cover_sre_owed);
 c_sre_idle_owed :
 cover property (@(posedge clk) |cover_sre_idle_owed);
+c_entry_withdrawn :
+cover property (@(posedge clk) entry_withdrawn);
 c_race_old_record :
 cover property (@(posedge clk) |race_old_now);
 c_drain_watermark :

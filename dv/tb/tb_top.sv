@@ -493,6 +493,7 @@ module tb_top
   `include "tb_tests_exit.sv"
   `include "tb_tests_deadline.sv"
   `include "tb_tests_review.sv"
+  `include "tb_tests_entry.sv"
   `include "tb_cover.sv"
 
   // ==========================================================================
@@ -638,6 +639,8 @@ module tb_top
   `define TB_TEST_drain_aged
   `define TB_TEST_drain_rate
   `define TB_TEST_race_old
+  `define TB_TEST_entry_window
+  `define TB_TEST_low_limits
   `define TB_TEST_others
 `endif
 
@@ -946,6 +949,22 @@ module tb_top
     end
 `endif
 
+`ifdef TB_TEST_entry_window
+  initial
+    if (selected_test() == "entry_window") begin
+      test_entry_window();
+      finish_test();
+    end
+`endif
+
+`ifdef TB_TEST_low_limits
+  initial
+    if (selected_test() == "low_limits") begin
+      test_low_limits();
+      finish_test();
+    end
+`endif
+
 `ifdef TB_TEST_others
   initial
     if (!(selected_test() inside {
@@ -985,7 +1004,9 @@ module tb_top
       "sr_idle_owed",
       "drain_aged",
       "drain_rate",
-      "race_old"
+      "race_old",
+      "entry_window",
+      "low_limits"
   })) begin
       run_review_test(selected_test());
       finish_test();
