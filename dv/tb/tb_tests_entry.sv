@@ -573,16 +573,16 @@ endtask
 // missed refresh deadline. Before the init sequence, REF_LIMITS is read
 // after every write of a sweep over the postpone and pull-in fields in each
 // mode, while no refresh runs.
-localparam int unsigned LOW_POSTPONE = 1;
-localparam int unsigned LOW_PULLIN = 0;
-localparam int unsigned LOW_THRESHOLD = 0;
-localparam int unsigned LOW_JOBS = 2;
-localparam int unsigned LOW_BAGS = 32;
-localparam int unsigned LOW_BAG_ROWS = 48;
-localparam int unsigned LOW_ROWS = 4096;
-localparam int unsigned LOW_AGE = 256;
-localparam int unsigned LOW_STEP = 256;
-localparam int unsigned LOW_FIELD_VALUES = 16;
+localparam int unsigned LIMITS_POSTPONE = 1;
+localparam int unsigned LIMITS_PULLIN = 0;
+localparam int unsigned LIMITS_THRESHOLD = 0;
+localparam int unsigned LIMITS_JOBS = 2;
+localparam int unsigned LIMITS_BAGS = 32;
+localparam int unsigned LIMITS_BAG_ROWS = 48;
+localparam int unsigned LIMITS_ROWS = 4096;
+localparam int unsigned LIMITS_AGE = 256;
+localparam int unsigned LIMITS_STEP = 256;
+localparam int unsigned LIMITS_FIELD_VALUES = 16;
 localparam logic [31:0] REF_CTRL_FIELDS = 32'h0101_fff7;
 
 // Limits in force formed from the written REF_CTRL fields, in the layout of
@@ -651,13 +651,13 @@ task automatic limits_sweep(string name);
   wrong   = 0;
   reg_expect(REG_REF_LIMITS, limits_in_force(REF_ALL_BANK, 8, 8, 4));
   foreach (modes[m]) begin
-    for (int unsigned postpone = 0; postpone < LOW_FIELD_VALUES; postpone++) begin
-      for (int unsigned pullin = 0; pullin < LOW_FIELD_VALUES; pullin++) begin
+    for (int unsigned postpone = 0; postpone < LIMITS_FIELD_VALUES; postpone++) begin
+      for (int unsigned pullin = 0; pullin < LIMITS_FIELD_VALUES; pullin++) begin
         logic [31:0] written;
         logic [31:0] value;
         logic [31:0] expected;
         int unsigned threshold;
-        threshold = (postpone * LOW_FIELD_VALUES + pullin + m) % 32;
+        threshold = (postpone * LIMITS_FIELD_VALUES + pullin + m) % 32;
         written   = ref_ctrl_value(postpone[0], modes[m], postpone, pullin, threshold);
         expected  = limits_in_force(modes[m], postpone, pullin, threshold);
         reg_write(REG_REF_CTRL, written);
@@ -704,8 +704,8 @@ task automatic test_low_limits();
   if (!$value$plusargs("MODE=%s", mode_text)) mode_text = "per_bank";
   mode = (mode_text == "round_robin") ? REF_ROUND : REF_PER_BANK;
   name = $sformatf("lowest refresh limits, %s", mode.name());
-  ref_value = ref_ctrl_value(1'b1, mode, LOW_POSTPONE, LOW_PULLIN, LOW_THRESHOLD);
-  limits = limits_in_force(mode, LOW_POSTPONE, LOW_PULLIN, LOW_THRESHOLD);
+  ref_value = ref_ctrl_value(1'b1, mode, LIMITS_POSTPONE, LIMITS_PULLIN, LIMITS_THRESHOLD);
+  limits = limits_in_force(mode, LIMITS_POSTPONE, LIMITS_PULLIN, LIMITS_THRESHOLD);
 
   // Register sweep ahead of the init sequence, then the settings under test
   timing_set.delete();
@@ -718,7 +718,7 @@ task automatic test_low_limits();
     fail($sformatf("%s: REF_LIMITS reads 0x%08h, expected 0x%08h", name, value, limits));
   entry_start_monitor();
   bring_up(1'b1);
-  reg_write(REG_SCHED_AGE, LOW_AGE);
+  reg_write(REG_SCHED_AGE, LIMITS_AGE);
 
   // B against the figures of the reset settings, then at the limits in force
   if (limits_bound(
@@ -730,20 +730,20 @@ task automatic test_low_limits();
       ) != 5230)
     fail($sformatf(
          "%s: the bound's terms do not give 8109, 7361 and 5230 at the reset settings", name));
-  bound = limits_bound(mode, limits, LOW_AGE);
+  bound = limits_bound(mode, limits, LIMITS_AGE);
   $display("%s: limits in force 0x%08h, B is %0d cycles", name, limits, bound);
 
   // Reads to random rows of every bank
-  t = new_table(0, 34'h0010_0000, LOW_ROWS, 128, 4);
+  t = new_table(0, 34'h0010_0000, LIMITS_ROWS, 128, 4);
   program_table(t);
   enable_engine();
   perf_row_seen.delete();
   bound_pieces.delete();
   bound_open.delete();
   bound_log_on = 1'b1;
-  for (int i = 0; i < LOW_JOBS; i++) begin
+  for (int i = 0; i < LIMITS_JOBS; i++) begin
     job_spec s;
-    s          = backdoor_job(t, ROWS_NOT_UPDATED, LOW_BAGS, LOW_BAG_ROWS);
+    s          = backdoor_job(t, ROWS_NOT_UPDATED, LIMITS_BAGS, LIMITS_BAG_ROWS);
     s.weighted = i[0];
     specs.push_back(s);
   end
@@ -753,7 +753,7 @@ task automatic test_low_limits();
   // that stops issuing fails within B rather than at the job timeout.
   over = 0;
   while (jobs_checked < jobs.size() && over == 0) begin
-    wait_cycles(LOW_STEP);
+    wait_cycles(LIMITS_STEP);
     foreach (bound_pieces[p]) begin
       if (bound_pieces[p].issued == 0 && cycle - bound_pieces[p].accepted > bound + 1) begin
         over++;
