@@ -600,8 +600,10 @@ task automatic test_pde_refpb();
           "%s: trial %0d channel %0d write reached the channel %0d cycles and its WR issued %0d cycles after the REFPB",
           name, trial, c, gap_first_work[c] - refresh_at, gap_first_write[c] - refresh_at);
       if (2 * (gap_first_work[c] - refresh_at) < timing_now[T_RFCPB]) met_refresh++;
+      // A write that reaches the channel while its PDE is on the PHY arrives
+      // after the entry, so only a PDE in a later cycle has it queued.
       for (int i = 0; i < power_events[c].size(); i++) begin
-        if (power_events[c][i].cmd == CMD_PDE && power_events[c][i].cycle >= gap_first_work[c] &&
+        if (power_events[c][i].cmd == CMD_PDE && power_events[c][i].cycle > gap_first_work[c] &&
               power_events[c][i].cycle <= gap_first_write[c]) begin
           fail($sformatf(
                "%s: trial %0d channel %0d PDE in cycle %0d with a write queued from cycle %0d until its WR in cycle %0d",
