@@ -98,6 +98,7 @@ module fv_sched_env
     o_cfg.age_cap = 16'(i_cfg.age_cap[CAP_W-1:0]);
   end
 
+`ifdef FORMAL
   always_comb begin
     assume (i_rst_n == started_r);
     if (started_r) begin
@@ -110,6 +111,15 @@ module fv_sched_env
       assume (!i_rd_valid && !i_wr_valid);
     end
   end
+`else
+  // The simulator checks the same rules at the clock edge, where the inputs
+  // have settled against the registers. A testbench may reset again, so the
+  // configuration need only hold between resets.
+  ap_cfg_in :
+  assert property (@(posedge i_clk) !i_rst_n || !started_r
+    || ((i_cfg == cfg_r) && (32'(o_cfg.age_cap) <= CAP_MAX) && (o_cfg.wq_low < o_cfg.wq_high)
+        && (32'(o_cfg.wq_high) <= WQ_DEPTH)));
+`endif
 
   // ==========================================================================
   // Senders
@@ -142,6 +152,7 @@ module fv_sched_env
     o_wr.row   = ROW_W'(i_wr.row[0]);
   end
 
+`ifdef FORMAL
   always_comb begin
     if (i_rd_valid) begin
       assume (rd_credits_r != '0);
@@ -151,6 +162,12 @@ module fv_sched_env
       assume (wr_credits_r != '0);
     end
   end
+`else
+  ap_send_in :
+  assert property (@(posedge i_clk) !i_rst_n
+    || ((!i_rd_valid || (rd_credits_r != '0 && o_rd.count != '0 && 32'(o_rd.count) <= COUNT_MAX))
+        && (!i_wr_valid || wr_credits_r != '0)));
+`endif
 
   // ==========================================================================
   // Queue facts

@@ -142,6 +142,7 @@ module fv_sched_ready
     end
   end
 
+`ifdef FORMAL
   always_comb begin
     for (int b = 0; b < TRAFFIC; b++) begin
       if (!open_r[b]) begin
@@ -161,5 +162,30 @@ module fv_sched_ready
       end
     end
   end
+`else
+  // The simulator checks the same waits at the clock edge, where the ready
+  // bits have settled against the registers
+  logic ready_ok;
+
+  always_comb begin
+    ready_ok = 1'b1;
+    for (int b = 0; b < TRAFFIC; b++) begin
+      if (!open_r[b]) begin
+        ready_ok &= o_rdy_act[b] || (32'(act_since_r[b]) < ACT_WAIT
+                                     && (!i_started || !act_r[b] || act_cause_r[b]));
+      end else begin
+        ready_ok &= o_rdy_pre[b] || (32'(pre_since_r[b]) < PRE_WAIT
+                                     && (!i_started || !pre_r[b] || pre_cause_r[b]));
+        ready_ok &= o_rdy_rd[b] || (32'(col_since_r[b]) < COL_WAIT
+                                    && (!i_started || !rd_r[b] || col_cause_r[b]));
+        ready_ok &= o_rdy_wr[b] || (32'(col_since_r[b]) < COL_WAIT
+                                    && (!i_started || !wr_r[b] || col_cause_r[b]));
+      end
+    end
+  end
+
+  ap_ready_in :
+  assert property (@(posedge i_clk) !i_rst_n || ready_ok);
+`endif
 
 endmodule

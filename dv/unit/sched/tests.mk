@@ -233,3 +233,19 @@ sched_stay_C                      :=
 sched_stay_ARGS                   := +TEST=stay
 sched_stay_SEED                   := 101
 sched_stay_RANDSTATE              := evn_sched
+
+TESTS += sched_cause_rand
+sched_cause_rand_FILES            := dv/unit/sched/cause.f
+sched_cause_rand_TOP              := tb_sched_cause
+sched_cause_rand_C                :=
+sched_cause_rand_ARGS             := +TEST=cause_rand
+sched_cause_rand_SEED             := 103
+sched_cause_rand_RANDSTATE        := evn_sched
+
+TESTS += sched_cause_hold
+sched_cause_hold_FILES            := dv/unit/sched/cause.f
+sched_cause_hold_TOP              := tb_sched_cause
+sched_cause_hold_C                :=
+sched_cause_hold_ARGS             := +TEST=cause_hold
+sched_cause_hold_SEED             := 107
+sched_cause_hold_RANDSTATE        := evn_sched
