@@ -20,7 +20,11 @@ FORMAL_RUNS  := fv_rob-prove fv_refresh-power_per_bank fv_sched_cause-bmc \
                 fv_sched_queue-write fv_sched_bank-prove fv_cmdarb-prove \
                 fv_cmdarb-cover fv_sched_order-prove fv_sched_hold-prove
 
-.PHONY: formal formal-sva $(addprefix formal-,$(FORMAL_RUNS))
+# Deeper bounded runs past the five-minute limit, kept out of make formal
+FORMAL_LONG       := fv_sched_cause-hold fv_sched_cause-hold_reach
+FORMAL_LONG_LIMIT ?= 1900
+
+.PHONY: formal formal-sva $(addprefix formal-,$(FORMAL_RUNS) $(FORMAL_LONG))
 
 # ============================================================================
 # Proofs
@@ -55,12 +59,13 @@ formal:
 .PHONY: formal-runs
 formal-runs: $(addprefix formal-,$(FORMAL_RUNS)) formal-sva
 
-$(addprefix formal-,$(FORMAL_RUNS)):
+$(addprefix formal-,$(FORMAL_RUNS) $(FORMAL_LONG)):
 	@mkdir -p $(FORMAL_OUT)
 	@run=$(patsubst formal-%,%,$@); proof=$${run%-*}; task=$${run##*-}; \
+	limit=$(if $(filter $(patsubst formal-%,%,$@),$(FORMAL_LONG)),$(FORMAL_LONG_LIMIT),$(FORMAL_LIMIT)); \
 	rm -f $(FORMAL_OUT)/$$run.status; \
 	start=$$(date +%s); \
-	( cd $(FORMAL_DIR) && timeout $(FORMAL_LIMIT) env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL \
+	( cd $(FORMAL_DIR) && timeout $$limit env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL \
 	    sby -f -d $(FORMAL_OUT)/$$run $$proof.sby $$task ) \
 	  > $(FORMAL_OUT)/$$run.log 2>&1; rc=$$?; \
 	secs=$$(( $$(date +%s) - start )); \
