@@ -66,6 +66,7 @@ module tb_sched_cause;
   // Directed prefix of a hold trial
   bit          prefix;
   int          pick_cycle;
+  int          pick_bank;
   int          pick_row;
   int          feed_stop;
   int          row_span;
@@ -132,9 +133,10 @@ module tb_sched_cause;
   // The hold prefix pushes a write and then a read to bank 0, row 1, so the
   // read hits once the write has opened the row. Writes to bank 1 then keep
   // a drain going with the read past the cap until the drain hold is spent.
-  // A two-burst read to bank 1 and a write to its row, which must wait for
-  // it, arrive near the end of the hold, so the read may be picked in its
-  // last cycle.
+  // A two-burst read and a write to its row, which must wait for it, arrive
+  // near the end of the hold, so the read may be picked in its last cycle. In
+  // bank 0, row 1, they repeat the layout of the four-cause induction trace,
+  // where the write also waits for the older read.
   task automatic drive_prefix();
     logic wr_room;
     wr_room  = u_harness.u_env.wr_credits_r != '0;
@@ -158,13 +160,13 @@ module tb_sched_cause;
     end
     if (cycle == pick_cycle - 1) begin
       rd_valid = 1'b1;
-      rd.ba    = BA_W'(1);
+      rd.ba    = BA_W'(pick_bank);
       rd.row   = ROW_W'(pick_row);
       rd.count = NBURST_W'(2);
     end
     if (cycle == pick_cycle && wr_room) begin
       wr_valid = 1'b1;
-      wr.ba    = BA_W'(1);
+      wr.ba    = BA_W'(pick_bank);
       wr.row   = ROW_W'(pick_row);
     end
   endtask
@@ -270,11 +272,12 @@ module tb_sched_cause;
       prefix = 1'b1;
       foreach (feed_options[f]) begin
         for (int p = 26; p <= 42; p++) begin
-          for (int r = 0; r < 2; r++) begin
+          for (int b = 0; b < 4; b++) begin
             foreach (span_options[s]) begin
               feed_stop  = feed_options[f];
               pick_cycle = p;
-              pick_row   = r;
+              pick_bank  = b / 2;
+              pick_row   = b % 2;
               row_span   = span_options[s];
               run(TRIAL_CYCLES, 1'b1);
               trials++;
