@@ -96,4 +96,72 @@ package evn_pool_pkg;
     logic [ACC_W-1:0]                   bias_term;
   } prep_t;
 
+  // ==========================================================================
+  // Row constants seen by the element lanes
+  // ==========================================================================
+  typedef struct packed {
+    logic [MULTIPLES-1:0][WINDOW_W-1:0] multiple;
+    logic [1:0]                         segment;
+    logic                               a_inf;
+    logic                               a_neg;
+  } lane_prep_t;
+
+  // ==========================================================================
+  // Segmented add
+  // ==========================================================================
+  // Three operands are compressed, then each 26-bit segment adds on its own
+  // with the carry that the segment below produced in the previous update.
+  // The upper half of a segment is added for both carries from the lower
+  // half, so the segment add takes one half's carry chain and a select.
+  localparam int HALF_W = SEG_W / 2;
+  localparam int UPPER_W = SEG_W - HALF_W;
+
+  function automatic acc_t accumulate(input acc_t acc, input logic [ACC_W-1:0] term0,
+                                      input logic [ACC_W-1:0] term1);
+    logic [ACC_W-1:0] sum_bits;
+    logic [ACC_W-1:0] carry_bits;
+    acc_t             result;
+    sum_bits   = acc.value ^ term0 ^ term1;
+    carry_bits = ((acc.value & term0) | (acc.value & term1) | (term0 & term1)) << 1;
+    result     = acc;
+    for (int s = 0; s < SEGS; s++) begin
+      logic [  SEG_W:0] seg;
+      logic [ HALF_W:0] lower;
+      logic [UPPER_W:0] upper0;
+      logic [UPPER_W:0] upper1;
+      logic             carry_in;
+      carry_in = (s == 0) ? 1'b0 : acc.carry[s];
+      lower = (HALF_W + 1)'(sum_bits[s*SEG_W+:HALF_W]) + (HALF_W + 1)'(carry_bits[s*SEG_W+:HALF_W])
+            + (HALF_W + 1)'(carry_in);
+      upper0 = (UPPER_W + 1)'(sum_bits[s*SEG_W+HALF_W+:UPPER_W])
+             + (UPPER_W + 1)'(carry_bits[s*SEG_W+HALF_W+:UPPER_W]);
+      upper1 = (UPPER_W + 1)'(sum_bits[s*SEG_W+HALF_W+:UPPER_W])
+             + (UPPER_W + 1)'(carry_bits[s*SEG_W+HALF_W+:UPPER_W]) + (UPPER_W + 1)'(1);
+      seg = {lower[HALF_W] ? upper1 : upper0, lower[HALF_W-1:0]};
+      result.value[s*SEG_W+:SEG_W] = seg[SEG_W-1:0];
+      if (s < SEGS - 1) begin
+        result.carry[s+1] = seg[SEG_W];
+      end
+    end
+    return result;
+  endfunction
+
+  // place a two-segment window at segment k, sign filled above
+  function automatic logic [ACC_W-1:0] place(input logic [WINDOW_W-1:0] window,
+                                             input logic [1:0] segment);
+    logic [ACC_W-1:0] term;
+    for (int s = 0; s < SEGS; s++) begin
+      if (s < 32'(segment)) begin
+        term[s*SEG_W+:SEG_W] = '0;
+      end else if (s == 32'(segment)) begin
+        term[s*SEG_W+:SEG_W] = window[SEG_W-1:0];
+      end else if (s == 32'(segment) + 1) begin
+        term[s*SEG_W+:SEG_W] = window[WINDOW_W-1:SEG_W];
+      end else begin
+        term[s*SEG_W+:SEG_W] = {SEG_W{window[WINDOW_W-1]}};
+      end
+    end
+    return term;
+  endfunction
+
 endpackage

@@ -1,0 +1,204 @@
+// ============================================================================
+// evn_pool_acc_slice.sv : element accumulators of a group of lanes
+// ============================================================================
+
+module evn_pool_acc_slice
+  import evn_pool_pkg::*;
+#(
+    parameter int MAX_CHUNKS = 4,
+    parameter int LANES      = 16
+) (
+    input  logic                                               i_clk,
+    input  logic                                               i_rst_n,
+    input  logic                                               i_step,
+    input  logic                                               i_rotate,
+    input  logic                                               i_close,
+    input  logic                                               i_keep,
+    input  logic       [CHUNKS_W-1:0]                          i_chunks,
+    input  logic       [   PIPES-1:0]                          i_present,
+    input  logic       [   PIPES-1:0][LANES-1:0][NIBBLE_W-1:0] i_q,
+    input  lane_prep_t [   PIPES-1:0]                          i_prep,
+    input  logic                                               i_drain_pop,
+    output acc_t       [   LANES-1:0]                          o_drain
+);
+
+  localparam int DRAIN_DEPTH = MAX_CHUNKS;
+  localparam int DRAIN_PTR_W = (DRAIN_DEPTH > 1) ? $clog2(DRAIN_DEPTH) : 1;
+  localparam int DRAIN_CNT_W = $clog2(DRAIN_DEPTH + 1);
+
+  // ==========================================================================
+  // Term stage
+  // ==========================================================================
+  // The multiple selected by each nibble is registered ahead of the add, and
+  // the step controls are delayed with it. An absent row selects a zero window.
+  // Every lane keeps its own copy of the segments, because one register would
+  // drive the placement of every lane. Each slice registers the step controls
+  // itself, so that no control net crosses between slices.
+  typedef struct packed {
+    logic                step;
+    logic                rotate;
+    logic                close;
+    logic                keep;
+    logic [CHUNKS_W-1:0] chunks;
+  } control_t;
+
+  typedef struct packed {
+    logic nan;
+    logic pinf;
+    logic ninf;
+  } flags_t;
+
+  control_t                                      ctrl_r;
+  logic     [PIPES-1:0][LANES-1:0][WINDOW_W-1:0] window_r;
+  logic     [PIPES-1:0][LANES-1:0][         1:0] segment_r;
+  flags_t   [LANES-1:0]                          flags_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ctrl_r.step <= 1'b0;
+    end else begin
+      ctrl_r.step <= i_step;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    ctrl_r.rotate <= i_rotate;
+    ctrl_r.close  <= i_close;
+    ctrl_r.keep   <= i_keep;
+    ctrl_r.chunks <= i_chunks;
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int p = 0; p < PIPES; p++) begin
+      for (int i = 0; i < LANES; i++) begin
+        window_r[p][i]  <= i_present[p] ? i_prep[p].multiple[i_q[p][i]] : '0;
+        segment_r[p][i] <= i_prep[p].segment;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int i = 0; i < LANES; i++) begin
+      flags_t flags;
+      flags = '0;
+      for (int p = 0; p < PIPES; p++) begin
+        if (i_present[p] && i_prep[p].a_inf) begin
+          if (i_q[p][i] == '0) begin
+            flags.nan = 1'b1;
+          end else if (i_prep[p].a_neg) begin
+            flags.ninf = 1'b1;
+          end else begin
+            flags.pinf = 1'b1;
+          end
+        end
+      end
+      flags_r[i] <= flags;
+    end
+  end
+
+  // ==========================================================================
+  // Element accumulators
+  // ==========================================================================
+  // Chunk 0 of the row pair is always in work_r[0]. After each update the
+  // chunks rotate, so a row takes the chunks in order with no read mux. A
+  // fresh chunk reads as zero, which clears it without a write at bag end.
+  acc_t [MAX_CHUNKS-1:0][LANES-1:0] work_r;
+  logic [MAX_CHUNKS-1:0]            fresh_r;
+  acc_t [     LANES-1:0]            updated;
+
+  always_comb begin
+    for (int i = 0; i < LANES; i++) begin
+      acc_t             acc;
+      logic [ACC_W-1:0] term0;
+      logic [ACC_W-1:0] term1;
+      acc             = fresh_r[0] ? '0 : work_r[0][i];
+      term0           = place(window_r[0][i], segment_r[0][i]);
+      term1           = place(window_r[1][i], segment_r[1][i]);
+      updated[i]      = accumulate(acc, term0, term1);
+      updated[i].nan  = updated[i].nan || flags_r[i].nan;
+      updated[i].pinf = updated[i].pinf || flags_r[i].pinf;
+      updated[i].ninf = updated[i].ninf || flags_r[i].ninf;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (ctrl_r.step && ctrl_r.rotate) begin
+      for (int c = 0; c < MAX_CHUNKS; c++) begin
+        if (c == 32'(ctrl_r.chunks) - 1) begin
+          work_r[c] <= updated;
+        end else if (c + 1 < MAX_CHUNKS && c < 32'(ctrl_r.chunks) - 1) begin
+          work_r[c] <= work_r[c+1];
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      fresh_r <= '1;
+    end else if (ctrl_r.step && ctrl_r.rotate) begin
+      for (int c = 0; c < MAX_CHUNKS; c++) begin
+        if (c == 32'(ctrl_r.chunks) - 1) begin
+          fresh_r[c] <= ctrl_r.close;
+        end else if (c + 1 < MAX_CHUNKS && c < 32'(ctrl_r.chunks) - 1) begin
+          fresh_r[c] <= fresh_r[c+1];
+        end
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Drain buffer
+  // ==========================================================================
+  // Space is reserved by the scheduler before a closing pair starts.
+  acc_t [DRAIN_DEPTH-1:0][LANES-1:0] drain_r;
+  logic [DRAIN_PTR_W-1:0]            drain_wr_r;
+  logic [DRAIN_PTR_W-1:0]            drain_rd_r;
+  logic [DRAIN_CNT_W-1:0]            drain_count_r;
+  logic                              drain_push;
+
+  assign drain_push = ctrl_r.step && ctrl_r.rotate && ctrl_r.close && ctrl_r.keep;
+
+  function automatic logic [DRAIN_PTR_W-1:0] drain_next(input logic [DRAIN_PTR_W-1:0] ptr);
+    return (32'(ptr) == DRAIN_DEPTH - 1) ? '0 : ptr + DRAIN_PTR_W'(1);
+  endfunction
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      drain_wr_r    <= '0;
+      drain_rd_r    <= '0;
+      drain_count_r <= '0;
+    end else begin
+      if (drain_push) begin
+        drain_wr_r <= drain_next(drain_wr_r);
+      end
+      if (i_drain_pop) begin
+        drain_rd_r <= drain_next(drain_rd_r);
+      end
+      drain_count_r <= drain_count_r + DRAIN_CNT_W'(drain_push) - DRAIN_CNT_W'(i_drain_pop);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (drain_push) begin
+      drain_r[drain_wr_r] <= updated;
+    end
+  end
+
+  assign o_drain = drain_r[drain_rd_r];
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+`ifndef SYNTHESIS
+  a_drain_overflow :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    drain_push |-> drain_count_r < DRAIN_CNT_W'(DRAIN_DEPTH) || i_drain_pop);
+  a_drain_underflow :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_drain_pop |-> drain_count_r != '0);
+  a_chunks_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    ctrl_r.step && ctrl_r.rotate |-> ctrl_r.chunks != '0 && 32'(ctrl_r.chunks) <= MAX_CHUNKS);
+`endif
+
+endmodule
