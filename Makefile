@@ -178,22 +178,26 @@ $(BUILD)/synth/units_one_channel/unit_cells.rpt: $(SYNTH_SOURCES) tools/synth_un
 # unit. Each block is a unit of the one-channel build. The channel's units
 # take the tested sizes (8 banks, queues of 16), because the channel at the
 # shipped sizes exceeds 40,000 cells. The pooling unit's stages are laid out
-# one by one, and the accumulator at one chunk (D up to 128), because its
-# element registers and drain buffer grow by a chunk for every 128 elements.
-# The host unit and the channel at the tested sizes are also laid out whole,
+# one by one at one chunk (D up to 128), because the accumulator's element
+# registers and drain buffer grow by a chunk for every 128 elements. The
+# accumulator is laid out as one slice of its lanes (pool_acc_slice). The
+# host unit and the channel at the tested sizes are also laid out whole,
 # which covers the logic between their units.
 #
 # The pooling unit at one chunk (pool) is laid out around its stages, which
-# are placed whole from their own layouts as hard blocks (NAME_PNR_HARD). This
-# lays out its own logic between the stages: job geometry, pair scheduler,
-# step pipeline and chunk read. Laid out flat it has about 470,000 cells and
-# ran out of memory in global placement. The top level has no block, since at
-# one channel it holds no logic of its own: its one gate, the AND of the
-# channels' init_done bits, takes a single bit.
+# are placed whole from their own layouts as hard blocks (NAME_PNR_HARD). The
+# accumulator's slices are placed there directly, eight of them, so the
+# pooling unit's own layout also takes the accumulator's bias sum and drain
+# select. It thus lays out every cell between the stages: job geometry, pair
+# scheduler, step pipeline, chunk read and the release registers. Laid out
+# flat it has about 470,000 cells and ran out of memory in global placement,
+# and the accumulator laid out flat (some 479,000 cells) took hours. The top
+# level has no block, since at one channel it holds no logic of its own: its
+# one gate, the AND of the channels' init_done bits, takes a single bit.
 PNR_CONFIG := syn/pnr/config.mk
 PNR_HOOKS  := syn/pnr/corner_report.tcl
 PNR_BLOCKS ?= rob amap load sched cmdarb refresh latency frontend fetch outwr stats pool_prep \
-              pool_in pool_acc pool_out host channel pool
+              pool_in pool_acc_slice pool_acc pool_out host channel pool
 
 # The reorder buffer is compared after one edge of reset, and an x of its RTL
 # may match any value. Synthesis takes the reset to be on at the start, and
@@ -234,19 +238,24 @@ stats_PNR_TOP      := evn_stats
 stats_PNR_PARAMS   := NUM_CHANNELS=1 NUM_BANKS=16
 pool_prep_PNR_TOP  := evn_pool_prep
 pool_in_PNR_TOP    := evn_pool_in
-pool_acc_PNR_TOP   := evn_pool_acc
-pool_acc_PNR_PARAMS := MAX_CHUNKS=1
-# Hold padding at the accumulator's inputs lands on nets that setup paths
-# share, and routing then took the last 1.5 ps of one of them at WC. The
-# repair keeps 30 ps of setup in hand so that the padding cannot use it up.
-# Without M6 and M7 its routing demand of M2 to M5 rises by about two fifths,
-# so it is placed at a lower utilization and density than other blocks.
-pool_acc_PNR_UTIL  := 35
-pool_acc_PNR_VARS  := SETUP_SLACK_MARGIN=30 PLACE_DENSITY=0.50
+# The accumulator is laid out as one slice of 16 lanes, with the settings
+# that the whole stage needed. Hold padding at its inputs lands on nets that
+# setup paths share, so the repair keeps 30 ps of setup in hand. Without M6
+# and M7 its routing demand of M2 to M5 rises by about two fifths, so it is
+# placed at a lower utilization and density than other blocks. The stage
+# alone (pool_acc) is laid out around eight placed slices, which checks its
+# own logic (bias sum, bag record and drain select) at its port budgets.
+pool_acc_slice_PNR_TOP    := evn_pool_acc_slice
+pool_acc_slice_PNR_PARAMS := MAX_CHUNKS=1 LANES=16
+pool_acc_slice_PNR_UTIL   := 35
+pool_acc_slice_PNR_VARS   := SETUP_SLACK_MARGIN=30 PLACE_DENSITY=0.50
+pool_acc_PNR_TOP          := evn_pool_acc
+pool_acc_PNR_PARAMS       := MAX_CHUNKS=1
+pool_acc_PNR_HARD         := pool_acc_slice
 pool_out_PNR_TOP   := evn_pool_out
 pool_PNR_TOP       := evn_pool
 pool_PNR_PARAMS    := DIM_LIMIT=128
-pool_PNR_HARD      := pool_in pool_prep pool_acc pool_out
+pool_PNR_HARD      := pool_in pool_prep pool_acc_slice pool_out
 host_PNR_TOP       := evn_host
 host_PNR_PARAMS    := NUM_CHANNELS=1 NUM_BANKS=16 RQ_DEPTH=64 ROB_KBYTES=32 DIM_LIMIT=512
 channel_PNR_TOP    := evn_channel
