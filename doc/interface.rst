@@ -547,9 +547,9 @@ The manager works with the limits in force, which REF_LIMITS shows, while
 REF_CTRL reads back the values written. Every rule of this specification that
 names the postpone limit P, the pull-in limit Q or the fallback threshold means
 its value in force. The values in force are formed from REF_CTRL as listed
-below. The mode and the limits are written while refresh is disabled (REF_CTRL
-enable 0), because a lower pull-in floor would find banks below it. Only the
-enable and the self-refresh request change while refresh runs.
+below. The mode and the limits are changed only while refresh does not run
+(before the init sequence starts it, or with the enable at 0), because a lower
+pull-in floor would find banks below it.
 
 =================== ================================================================
 Limit               Value in force
