@@ -188,22 +188,28 @@ module tb_perf_ratio;
     end
   endfunction
 
+  // The all-bank and round-robin runs are read only when they are named,
+  // because CI runs the gated pair alone and make perf adds them.
   initial begin
     run_t base;
     run_t per_bank;
     run_t all_bank;
     run_t round_robin;
-    base        = read_run("RATIO_OFF", 1'b1);
-    per_bank    = read_run("RATIO_PER_BANK", 1'b1);
-    all_bank    = read_run("RATIO_ALL_BANK", 1'b0);
-    round_robin = read_run("RATIO_ROUND_ROBIN", 1'b0);
+    base     = read_run("RATIO_OFF", 1'b1);
+    per_bank = read_run("RATIO_PER_BANK", 1'b1);
     describe(base, "refresh off");
     describe(per_bank, "per-bank");
-    describe(all_bank, "all-bank");
-    describe(round_robin, "round-robin per-bank");
     compare(per_bank, base, 1'b1, "per-bank");
-    compare(all_bank, base, 1'b0, "all-bank");
-    compare(round_robin, base, 1'b0, "round-robin per-bank");
+    if ($test$plusargs("RATIO_ALL_BANK=")) begin
+      all_bank = read_run("RATIO_ALL_BANK", 1'b0);
+      describe(all_bank, "all-bank");
+      compare(all_bank, base, 1'b0, "all-bank");
+    end
+    if ($test$plusargs("RATIO_ROUND_ROBIN=")) begin
+      round_robin = read_run("RATIO_ROUND_ROBIN", 1'b0);
+      describe(round_robin, "round-robin per-bank");
+      compare(round_robin, base, 1'b0, "round-robin per-bank");
+    end
     if (errors == 0) $display("TEST PASSED");
     else $fatal(1, "%0d errors", errors);
     $finish;
