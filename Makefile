@@ -22,6 +22,7 @@ one_channel_PARAMS := -GNUM_CHANNELS=1
 # Tests
 # ============================================================================
 TESTS :=
+PERF_TESTS :=
 -include $(sort $(wildcard dv/*/tests*.mk dv/unit/*/tests.mk))
 KNOWN_FAIL := $(shell sed -e 's/\#.*//' dv/known_failures.txt 2>/dev/null)
 
@@ -79,6 +80,19 @@ test: $(addprefix $(BUILD)/test/,$(addsuffix .status,$(TEST_ORDER)))
 	  else fail=$$((fail + 1)); fi; \
 	done; \
 	echo "$$known known failures listed in the known-issues list"; \
+	echo "$$pass passed, $$fail failed"; \
+	[ $$fail -eq 0 ]
+
+# Printed performance runs, outside CI: the all-bank and round-robin runs,
+# the ratios with their information lines and the timing sweep
+.PHONY: perf
+perf: $(addprefix $(BUILD)/test/,$(addsuffix .status,$(PERF_TESTS)))
+	@pass=0; fail=0; \
+	for name in $(PERF_TESTS); do \
+	  if [ "$$(cat $(BUILD)/test/$$name.status)" = pass ]; then pass=$$((pass + 1)); \
+	  else fail=$$((fail + 1)); fi; \
+	done; \
+	grep -h 'throughput ratio\|utilization' $(addprefix $(BUILD)/test/,$(addsuffix .log,$(filter perf_ratio_%,$(PERF_TESTS)))); \
 	echo "$$pass passed, $$fail failed"; \
 	[ $$fail -eq 0 ]
 

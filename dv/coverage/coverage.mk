@@ -112,7 +112,7 @@ $(foreach test,$(COV_TESTS),$(eval $(call cov_run_rule,$(test))))
 # these builds run long and are few.
 PERF_VERILATOR ?= 1
 PERF_OPT       ?= -O1
-FAST_TESTS   := $(if $(filter 1,$(PERF_VERILATOR)),$(filter perf_reads_% perf_updates_% perf_sweep_%,$(TESTS)))
+FAST_TESTS   := $(if $(filter 1,$(PERF_VERILATOR)),$(filter perf_reads_% perf_updates_% perf_sweep_%,$(TESTS) $(PERF_TESTS)))
 FAST_DIR     := $(BUILD)/verilator
 FAST_KEYS    := $(sort $(foreach test,$(FAST_TESTS),$(call cov_key,$(test))))
 fast_first    = $(firstword $(foreach test,$(FAST_TESTS),$(if $(filter $(1),$(call cov_key,$(test))),$(test))))
