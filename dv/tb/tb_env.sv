@@ -653,6 +653,23 @@ task automatic post_jobs_ahead(table_info t, row_filter_e filter, int unsigned b
   end
 endtask
 
+// Programs the table and enables the engine unless told they are done,
+// then posts jobs ahead in a thread of its own. Rows of a table programmed
+// here go through the backdoor again when a job first names them.
+task automatic start_jobs_ahead(table_info t, row_filter_e filter, int unsigned bags,
+                                int unsigned bag_rows, int unsigned ahead, bit set_table = 1'b1,
+                                bit enable = 1'b1);
+  if (set_table) begin
+    perf_row_seen.delete();
+    program_table(t);
+  end
+  if (enable) enable_engine();
+  jobs_posting = 1'b1;
+  fork
+    post_jobs_ahead(t, filter, bags, bag_rows, ahead);
+  join_none
+endtask
+
 function automatic void clear_env(bit keep_buffers = 1'b0);
   jobs.delete();
   jobs_checked      = 0;
@@ -792,17 +809,11 @@ localparam int unsigned WRITE_ROWS = 65536;
 // and running.
 task automatic start_full_queues(string name, output table_info target);
   table_info gather;
-  gather = new_table(0, 0, FULL_ROWS, 32, 1);
-  program_table(gather);
   target = new_table(1, WRITE_BASE, WRITE_ROWS, 32, 1);
   program_table(target);
-  perf_row_seen.delete();
-  enable_engine();
-  full_banks   = NUM_BANKS / NUM_BANK_GROUPS;
-  jobs_posting = 1'b1;
-  fork
-    post_jobs_ahead(gather, ROWS_LOW_BANKS, FULL_BAGS, FULL_BAG_ROWS, FULL_AHEAD);
-  join_none
+  gather     = new_table(0, 0, FULL_ROWS, 32, 1);
+  full_banks = NUM_BANKS / NUM_BANK_GROUPS;
+  start_jobs_ahead(gather, ROWS_LOW_BANKS, FULL_BAGS, FULL_BAG_ROWS, FULL_AHEAD);
   wait_queues_full(name, RQ_DEPTH / 2);
   drain_watch(1'b1);
 endtask

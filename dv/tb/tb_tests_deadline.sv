@@ -530,14 +530,8 @@ task automatic ledger_phase(ref_mode_e mode, int unsigned refi, int unsigned dim
     fail($sformatf("%s: no MRW seen at the PHY, so the ledger never started", name));
 
   // Reads over a whole number of intervals
-  perf_row_seen.delete();
   t = new_table(0, 0, LEDGER_ROWS, dim);
-  program_table(t);
-  enable_engine();
-  jobs_posting = 1'b1;
-  fork
-    post_jobs_ahead(t, ROWS_NOT_UPDATED, LEDGER_BAGS, LEDGER_BAG_ROWS, LEDGER_AHEAD);
-  join_none
+  start_jobs_ahead(t, ROWS_NOT_UPDATED, LEDGER_BAGS, LEDGER_BAG_ROWS, LEDGER_AHEAD);
   wait_cycles(LEDGER_INTERVALS * refi / 2);
   jobs_posting = 1'b0;
   wait_cycles(64);

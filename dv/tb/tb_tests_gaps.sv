@@ -111,23 +111,12 @@ task automatic round_phase(bit grouped);
   timing_set[T_FAW] = 30;
   timing_set[T_RRD] = 6;
   start_phase(ref_ctrl_value(1'b1, REF_ROUND, ROUND_POSTPONE, 0, 4));
-  perf_row_seen.delete();
   if (grouped) begin
     t = new_table(0, 0, GROUP_ROWS, 128, 4);
-    program_table(t);
-    enable_engine();
-    jobs_posting = 1'b1;
-    fork
-      post_jobs_ahead(t, ROWS_GROUP_ZERO, GROUP_BAGS, GROUP_BAG_ROWS, GROUP_AHEAD);
-    join_none
+    start_jobs_ahead(t, ROWS_GROUP_ZERO, GROUP_BAGS, GROUP_BAG_ROWS, GROUP_AHEAD);
   end else begin
     t = new_table(0, 0, PERF_TABLE_BYTES / 96, 128, 3);
-    program_table(t);
-    enable_engine();
-    jobs_posting = 1'b1;
-    fork
-      post_jobs_ahead(t, ROWS_NOT_UPDATED, PERF_BAGS, PERF_BAG_ROWS, PERF_JOBS_AHEAD);
-    join_none
+    start_jobs_ahead(t, ROWS_NOT_UPDATED, PERF_BAGS, PERF_BAG_ROWS, PERF_JOBS_AHEAD);
   end
   wait_cycles(ROUND_WARMUP);
 
@@ -737,12 +726,7 @@ task automatic test_owed_max();
 
   start_phase(ref_ctrl_value(1'b1, REF_PER_BANK, MAX_POSTPONE, 0, 4));
   t = new_table(0, 0, GROUP_ROWS, 128, 4);
-  program_table(t);
-  enable_engine();
-  jobs_posting = 1'b1;
-  fork
-    post_jobs_ahead(t, ROWS_GROUP_ZERO, GROUP_BAGS, GROUP_BAG_ROWS, GROUP_AHEAD);
-  join_none
+  start_jobs_ahead(t, ROWS_GROUP_ZERO, GROUP_BAGS, GROUP_BAG_ROWS, GROUP_AHEAD);
 
   // Climb to the limit, against the device's largest debt
   max_wait_forced(name, none, forced_now);
@@ -837,10 +821,7 @@ task automatic test_owed_max();
   end
 
   // Back at the limit under reads
-  jobs_posting = 1'b1;
-  fork
-    post_jobs_ahead(t, ROWS_GROUP_ZERO, GROUP_BAGS, GROUP_BAG_ROWS, GROUP_AHEAD);
-  join_none
+  start_jobs_ahead(t, ROWS_GROUP_ZERO, GROUP_BAGS, GROUP_BAG_ROWS, GROUP_AHEAD, 1'b0, 1'b0);
   max_wait_forced(name, none, forced_now);
   wait_cycles(timing_now[T_REFI] / 2);
   max_read_owed(third);

@@ -198,11 +198,7 @@ task automatic test_perf();
   end
 
   // Traffic
-  enable_engine();
-  jobs_posting = 1'b1;
-  fork
-    post_jobs_ahead(t, ROWS_NOT_UPDATED, PERF_BAGS, PERF_BAG_ROWS, PERF_JOBS_AHEAD);
-  join_none
+  start_jobs_ahead(t, ROWS_NOT_UPDATED, PERF_BAGS, PERF_BAG_ROWS, PERF_JOBS_AHEAD, 1'b0);
   if (percent > 0) begin
     updates_run = 1'b1;
     fork
