@@ -365,12 +365,14 @@ module evn_sched
 
   always_comb begin
     aged_group = '0;
-    for (int b = 0; b < NUM_BANKS; b++) begin
+    // The index is unsigned because a size cast keeps the sign, and groups 2
+    // and 3 would otherwise index below 0
+    for (int unsigned b = 0; b < NUM_BANKS; b++) begin
       if (rd_oldest[b] && (rq_over_miss[b] || rq_over_hit[b])) begin
         aged_group[BG_W'(b>>BA_USED_W)] = 1'b1;
       end
     end
-    for (int b = 0; b < NUM_BANKS; b++) begin
+    for (int unsigned b = 0; b < NUM_BANKS; b++) begin
       hurry_nxt[b] = aged_group[BG_W'(b>>BA_USED_W)];
     end
   end
