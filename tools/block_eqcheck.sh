@@ -15,6 +15,9 @@
 # partner must never show at an output or a macro pin.
 # EQCHECK_BOXES names modules laid out as hard blocks, which both designs keep
 # as black boxes and compare at their pins.
+# EQCHECK_HINTS names the folder of inner stages that the block's synthesis
+# wrote (gatesyn -stages). It is copied in and given as hints, which guide
+# the search for register partners and are not believed.
 # EQCHECK_BUDGET_S caps the run's wall time (1800 s by default, since the
 # channel was left undecided at 900 s on a loaded machine and proved in
 # about 630 s of a longer run). EQCHECK_THREADS sets its threads (4).
@@ -96,6 +99,13 @@ if ! gatesyn ref --top "$top" "${lib_args[@]}" "${param_args[@]}" \
   exit 1
 fi
 cp "$netlist" "$out_dir/in/net.v"
+if [ -n "${EQCHECK_HINTS:-}" ]; then
+  if [ ! -f "$EQCHECK_HINTS/ladder.txt" ]; then
+    echo "eqcheck_exit none (no stages in $EQCHECK_HINTS)" > "$out_dir/result.rpt"
+    exit 1
+  fi
+  cp -r "$EQCHECK_HINTS" "$out_dir/in/stages"
+fi
 
 # ============================================================================
 # Job
@@ -122,6 +132,9 @@ fi
 if [ -n "$unset_registers" ]; then
   echo "unset_registers: $unset_registers" >> "$out_dir/job.yaml"
 fi
+if [ -n "${EQCHECK_HINTS:-}" ]; then
+  echo "hints: ['in/stages']" >> "$out_dir/job.yaml"
+fi
 
 cd "$out_dir" || exit 1
 start=$(date +%s)
@@ -142,5 +155,8 @@ status=$?
   for box in ${EQCHECK_BOXES:-}; do
     echo "eqcheck_box $box"
   done
+  if [ -n "${EQCHECK_HINTS:-}" ]; then
+    echo "eqcheck_hints stages"
+  fi
 } > result.rpt
 exit 0

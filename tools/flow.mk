@@ -58,12 +58,13 @@ SYNTH_DONT_USE ?= *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
 SYNTH_THREADS  ?= 4
 SYNTH_SCRIPT   := tools/synth.tcl
 
-# $(call synth_cmd,OUT_DIR,SDC,FILELIST,TOP,PARAMS[,THREADS[,BOXES,BOX_LIBS]]):
+# $(call synth_cmd,OUT_DIR,SDC,FILELIST,TOP,PARAMS[,THREADS[,BOXES,BOX_LIBS[,STAGES]]]):
 # PARAMS as NAME=VALUE words. BOXES are modules kept as hard blocks, timed by
-# the Liberty files BOX_LIBS.
+# the Liberty files BOX_LIBS. STAGES is a folder for the inner stages that
+# guide the equivalence check, with the register record beside the netlist.
 synth_cmd = SYNTH_LIBS='$(SYNTH_LIBS)' SYNTH_DONT_USE='$(SYNTH_DONT_USE)' \
             SYNTH_THREADS=$(or $(6),$(SYNTH_THREADS)) SYNTH_BUILD_MARGIN='$(SYNTH_BUILD_MARGIN)' \
-            SYNTH_BOXES='$(strip $(7))' SYNTH_BOX_LIBS='$(strip $(8))' \
+            SYNTH_BOXES='$(strip $(7))' SYNTH_BOX_LIBS='$(strip $(8))' SYNTH_STAGES='$(strip $(9))' \
             gatesyn $(SYNTH_SCRIPT) $(1) $(2) $(3) $(4) $(5)
 
 # The whole design is built with 300 ps of setup margin and timed without
@@ -107,14 +108,16 @@ pnr_flow_cmd = $(MAKE) -f $(FLOW_HOME)/Makefile \
                  BLOCK_UTILIZATION=$(5) \
                  OPENROAD_EXE=$(PNR_EXE) NUM_CORES=$(PNR_CORES) $(or $(6),finish)
 
-# $(call block_equiv_cmd,OUT_DIR,NETLIST,FILELIST,TOP,PARAMS[,RESET[,X[,BOXES[,UNSET]]]]):
+# $(call block_equiv_cmd,OUT_DIR,NETLIST,FILELIST,TOP,PARAMS[,RESET[,X[,BOXES[,UNSET[,HINTS]]]]]):
 # RESET names an active-low reset, and the designs are compared after it.
 # X any lets an x of the RTL match any value of the netlist. BOXES are
 # modules laid out as hard blocks, compared at their pins. UNSET paired
 # compares both designs after the reset, with each register that the reset
-# leaves unset powering up equal to its partner in the other design.
+# leaves unset powering up equal to its partner in the other design. HINTS
+# is the folder of stages from the block's synthesis.
 block_equiv_cmd = SYNTH_LIBS='$(SYNTH_LIBS)' EQCHECK_RESET='$(6)' EQCHECK_X='$(7)' \
                   EQCHECK_BOXES='$(strip $(8))' EQCHECK_UNSET='$(strip $(9))' \
+                  EQCHECK_HINTS='$(strip $(10))' \
                   tools/block_eqcheck.sh $(1) $(2) $(3) $(4) $(5)
 
 # $(call pnr_report_cmd,NAME=FOLDER..,OUTPUT)

@@ -6,7 +6,9 @@
 # Libraries come from SYNTH_LIBS (standard cells first, macros last) and the
 # barred cells from SYNTH_DONT_USE. Writes OUT_DIR/TOP.v and the reports.
 # SYNTH_BOXES names modules that are kept as instances of hard blocks, whose
-# timing models SYNTH_BOX_LIBS gives.
+# timing models SYNTH_BOX_LIBS gives. SYNTH_STAGES, where set, is a folder
+# for the inner stages that guide eqcheck, and OUT_DIR/registers.tsv then
+# records the fate of every register bit.
 
 # ============================================================================
 # Arguments
@@ -83,7 +85,18 @@ if {[info exists ::env(SYNTH_BUILD_MARGIN)] && $::env(SYNTH_BUILD_MARGIN) ne ""}
 if {$build_margin > 0} {
   set_clock_uncertainty -setup $build_margin [all_clocks]
 }
-synthesize
+# The stages do not change the netlist
+set stages_dir ""
+if {[info exists ::env(SYNTH_STAGES)] && $::env(SYNTH_STAGES) ne ""} {
+  set stages_dir $::env(SYNTH_STAGES)
+  file delete -force $stages_dir
+  file mkdir $stages_dir
+}
+if {$stages_dir ne ""} {
+  synthesize -stages $stages_dir
+} else {
+  synthesize
+}
 if {$build_margin > 0} {
   unset_clock_uncertainty -setup [all_clocks]
 }
@@ -105,5 +118,8 @@ if {[worst_slack -max] < 0} {
 }
 report_checks -path_count 1000 -digits 1 > $out_dir/paths.rpt
 report_self_check                       > $out_dir/self_check.rpt
+if {$stages_dir ne ""} {
+  write_register_record -flat $out_dir/registers.tsv
+}
 
 write_netlist $out_dir/$top.v
