@@ -217,6 +217,7 @@ sched_PNR_TOP      := evn_sched
 sched_PNR_PARAMS   := NUM_BANKS=8 RQ_DEPTH=16 WQ_DEPTH=16
 sched_PNR_EQ_RESET := i_rst_n
 sched_PNR_EQ_UNSET := paired
+sched_PNR_EQ_STAGES := yes
 # The arbiter has over 3,200 ports, so its die is sized by the pins
 cmdarb_PNR_TOP     := evn_cmdarb
 cmdarb_PNR_PARAMS  := NUM_BANKS=8
@@ -256,6 +257,7 @@ channel_PNR_PARAMS := NUM_BANKS=8 RQ_DEPTH=16 WQ_DEPTH=16 PART_LINES=1024
 channel_PNR_POST_CTS := syn/pnr/hold_repair.tcl
 channel_PNR_EQ_RESET := i_rst_n
 channel_PNR_EQ_UNSET := paired
+channel_PNR_EQ_STAGES := yes
 
 PNR_RESULTS := $(foreach block,$(PNR_BLOCKS),$(BUILD)/pnr/$(block)/flow.rpt \
                  $(BUILD)/pnr/$(block)/eq/result.rpt)
@@ -283,7 +285,7 @@ pnr: $(PNR_RESULTS)
 $(BUILD)/pnr/%/synth/runtime.rpt: $(SYNTH_SOURCES) $$(foreach block,$$($$*_PNR_HARD),$(BUILD)/pnr/$$(block)/abstract.rpt)
 	@mkdir -p $(@D)
 	@start=$$(date +%s); \
-	if $(call synth_cmd,$(@D),$(SYNTH_SDC),$(RTL_F),$($*_PNR_TOP),$($*_PNR_PARAMS),$(PNR_CORES),$(call pnr_hard_tops,$*),$(addsuffix _WC.lib,$(call pnr_hard_stems,$*))) \
+	if $(call synth_cmd,$(@D),$(SYNTH_SDC),$(RTL_F),$($*_PNR_TOP),$($*_PNR_PARAMS),$(PNR_CORES),$(call pnr_hard_tops,$*),$(addsuffix _WC.lib,$(call pnr_hard_stems,$*)),$(if $($*_PNR_EQ_STAGES),$(@D)/stages)) \
 	     > $(@D)/synth.log 2>&1; then \
 	  if [ -f $(@D)/netlist.v ] && \
 	     [ "$$(tail -n +2 $(@D)/$($*_PNR_TOP).v | cksum)" = "$$(tail -n +2 $(@D)/netlist.v | cksum)" ]; then \
@@ -359,7 +361,7 @@ $(BUILD)/pnr/%/abstract.rpt: $(BUILD)/pnr/%/flow.rpt
 
 # The routed netlist against the RTL of the same block
 $(BUILD)/pnr/%/eq/result.rpt: $(BUILD)/pnr/%/flow.rpt Makefile
-	@if $(call block_equiv_cmd,$(@D),$(BUILD)/pnr/$*/flow/results/asap7/$($*_PNR_TOP)/base/6_final.v,$(RTL_F),$($*_PNR_TOP),$($*_PNR_PARAMS),$($*_PNR_EQ_RESET),$($*_PNR_EQ_X),$(call pnr_hard_tops,$*),$($*_PNR_EQ_UNSET)); then \
+	@if $(call block_equiv_cmd,$(@D),$(BUILD)/pnr/$*/flow/results/asap7/$($*_PNR_TOP)/base/6_final.v,$(RTL_F),$($*_PNR_TOP),$($*_PNR_PARAMS),$($*_PNR_EQ_RESET),$($*_PNR_EQ_X),$(call pnr_hard_tops,$*),$($*_PNR_EQ_UNSET),$(if $($*_PNR_EQ_STAGES),$(BUILD)/pnr/$*/synth/stages)); then \
 	  echo "equivalence $*: $$(head -1 $@)"; \
 	else \
 	  echo "equivalence $*: not run ($$(head -1 $@))"; \
