@@ -62,8 +62,12 @@ SYNTH_SCRIPT   := tools/synth.tcl
 # PARAMS as NAME=VALUE words. BOXES are modules kept as hard blocks, timed by
 # the Liberty files BOX_LIBS. STAGES is a folder for the inner stages that
 # guide the equivalence check, with the register record beside the netlist.
+# SYNTH_KEEP_REGISTERS keeps constant registers and registers equal to others,
+# so that each register of the RTL that something reads has its own flop.
+SYNTH_KEEP_REGISTERS ?=
 synth_cmd = SYNTH_LIBS='$(SYNTH_LIBS)' SYNTH_DONT_USE='$(SYNTH_DONT_USE)' \
             SYNTH_THREADS=$(or $(6),$(SYNTH_THREADS)) SYNTH_BUILD_MARGIN='$(SYNTH_BUILD_MARGIN)' \
+            SYNTH_KEEP_REGISTERS='$(SYNTH_KEEP_REGISTERS)' \
             SYNTH_BOXES='$(strip $(7))' SYNTH_BOX_LIBS='$(strip $(8))' SYNTH_STAGES='$(strip $(9))' \
             gatesyn $(SYNTH_SCRIPT) $(1) $(2) $(3) $(4) $(5)
 

@@ -47,6 +47,7 @@ RE_EQ_RESET = re.compile(r"^eqcheck_reset (\S+)$")
 RE_EQ_X = re.compile(r"^eqcheck_x any$")
 RE_EQ_UNSET = re.compile(r"^eqcheck_unset (\S+)$")
 RE_EQ_BOX = re.compile(r"^eqcheck_box (\S+)$")
+RE_EQ_HINTS = re.compile(r"^eqcheck_hints (\S+)$")
 RE_DRC_VIOLATION = re.compile(r"^violation type: (.+)$")
 RE_DRC_DETAIL = re.compile(r"^\s+srcs:( \S+)*$"
                            r"|^\s+bbox = \( ?-?[0-9.]+, -?[0-9.]+ ?\) - \( ?-?[0-9.]+, -?[0-9.]+ ?\) "
@@ -269,6 +270,7 @@ def summarize(name, folder):
     eq_x_any = False
     eq_unset = None
     eq_boxes = []
+    eq_hints = None
     for line in read_lines(eq_path):
         match = RE_EQ_EXIT.match(line)
         reset_match = RE_EQ_RESET.match(line)
@@ -282,6 +284,8 @@ def summarize(name, folder):
             eq_unset = RE_EQ_UNSET.match(line).group(1)
         elif RE_EQ_BOX.match(line):
             eq_boxes.append(RE_EQ_BOX.match(line).group(1))
+        elif RE_EQ_HINTS.match(line):
+            eq_hints = RE_EQ_HINTS.match(line).group(1)
         elif line.strip() and not RE_ELAPSED.match(line):
             raise ReportError(f"{eq_path}: unparsed line: {line!r}")
     if eq_exit is None:
@@ -315,7 +319,8 @@ def summarize(name, folder):
                + (f" after reset {eq_reset}" if eq_reset else "")
                + (" x as any value" if eq_x_any else "")
                + (f" unset registers {eq_unset}" if eq_unset else "")
-               + (f" blocks at pins {'/'.join(sorted(set(eq_boxes)))}" if eq_boxes else ""),
+               + (f" blocks at pins {'/'.join(sorted(set(eq_boxes)))}" if eq_boxes else "")
+               + (f" hints {eq_hints}" if eq_hints else ""),
                f"runtime {runtime}s"]
     verdict = "PASS" if not failures else "FAIL " + ",".join(failures)
     line = "  ".join(fields) + "  " + verdict

@@ -8,7 +8,8 @@
 # SYNTH_BOXES names modules that are kept as instances of hard blocks, whose
 # timing models SYNTH_BOX_LIBS gives. SYNTH_STAGES, where set, is a folder
 # for the inner stages that guide eqcheck, and OUT_DIR/registers.tsv then
-# records the fate of every register bit.
+# records the fate of every register bit. SYNTH_KEEP_REGISTERS, where set,
+# keeps constant registers and registers equal to others.
 
 # ============================================================================
 # Arguments
@@ -70,6 +71,9 @@ if {[info exists ::env(SYNTH_BOXES)]} {
 read_rtl {*}$rtl_args {*}[expand_list $file_list]
 
 set_design_rules -no_loops -same_polarity
+if {[info exists ::env(SYNTH_KEEP_REGISTERS)] && $::env(SYNTH_KEEP_REGISTERS) ne ""} {
+  set_keep_registers
+}
 read_sdc $sdc_file
 
 # ============================================================================
