@@ -218,6 +218,7 @@ sched_PNR_PARAMS   := NUM_BANKS=8 RQ_DEPTH=16 WQ_DEPTH=16
 sched_PNR_EQ_RESET := i_rst_n
 sched_PNR_EQ_UNSET := paired
 sched_PNR_EQ_STAGES := yes
+$(BUILD)/pnr/sched/synth/runtime.rpt: SYNTH_KEEP_REGISTERS = yes
 # The arbiter has over 3,200 ports, so its die is sized by the pins
 cmdarb_PNR_TOP     := evn_cmdarb
 cmdarb_PNR_PARAMS  := NUM_BANKS=8
