@@ -212,7 +212,9 @@ load_PNR_PARAMS    := NUM_CHANNELS=1 NUM_BANKS=16 WQ_DEPTH=64
 # The scheduler and the channel are compared after one edge of reset. Their
 # queue entries' data fields take no reset, so each register that the reset
 # leaves unset powers up equal to its partner in the other design, and one
-# without a partner must never reach an output or a macro pin.
+# without a partner must never reach an output or a macro pin. Their synthesis
+# keeps constant and equal registers and writes its stages, which guide the
+# comparison to each register's partner.
 sched_PNR_TOP      := evn_sched
 sched_PNR_PARAMS   := NUM_BANKS=8 RQ_DEPTH=16 WQ_DEPTH=16
 sched_PNR_EQ_RESET := i_rst_n
@@ -259,6 +261,7 @@ channel_PNR_POST_CTS := syn/pnr/hold_repair.tcl
 channel_PNR_EQ_RESET := i_rst_n
 channel_PNR_EQ_UNSET := paired
 channel_PNR_EQ_STAGES := yes
+$(BUILD)/pnr/channel/synth/runtime.rpt: SYNTH_KEEP_REGISTERS = yes
 
 PNR_RESULTS := $(foreach block,$(PNR_BLOCKS),$(BUILD)/pnr/$(block)/flow.rpt \
                  $(BUILD)/pnr/$(block)/eq/result.rpt)
