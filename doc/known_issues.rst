@@ -83,15 +83,15 @@ No. Item                          Reason and state
 === ============================= =================================================================
 3   400 MHz after layout, shipped ``make synth`` builds against a clock 300 ps shorter than the
     build                         specification's and reports against the 2,500 ps clock of the
-                                  SDC. On the RTL that ships, both builds meet it with ideal clocks
-                                  and no failing endpoint: the shipped build with 54.7 ps to spare
-                                  (2,018,746 cells, 798 s) and the one-channel build with 187.4 ps
-                                  (1,151,379 cells). The worst path runs from a read queue's row
-                                  age into the arbiter's PREAB legality. Synthesis also estimates
-                                  the layout (wires, clock tree and port buffers), and by that
-                                  estimate the shipped build misses the clock by 169 ps and the
-                                  one-channel build by 24 ps. The shipped build is not laid out
-                                  whole (item 5), so 400 MHz after layout is not shown. Before
+                                  SDC. On the RTL before this release's changes, both builds met it
+                                  with ideal clocks and no failing endpoint: the shipped build with
+                                  54.7 ps to spare (2,018,746 cells, 798 s) and the one-channel
+                                  build with 187.4 ps (1,151,379 cells). The worst path runs from a
+                                  read queue's row age into the arbiter's PREAB legality. Synthesis
+                                  also estimates the layout (wires, clock tree and port buffers),
+                                  and by that estimate the shipped build misses the clock by 169 ps
+                                  and the one-channel build by 24 ps. The shipped build is not laid
+                                  out whole (item 5), so 400 MHz after layout is not shown. Before
                                   round-robin mode was taken out of the all-bank fallback (section
                                   7.4), the shipped build missed before layout by 122.3 ps over 153
                                   endpoints, every one from the refresh manager's all-bank or offer
@@ -111,44 +111,43 @@ No. Item                          Reason and state
                                   and their drain buffer hold about 112,000 bits in flops, and each
                                   channel's scheduler takes about 220,000 cells.
 5   Layout not complete           make pnr lays out the one-channel build in 19 blocks (README,
-                                  section 4). On the RTL that ships, 11 pass with every net routed,
+                                  section 4). On the RTL that ships, 15 pass with every net routed,
                                   no DRC fault, setup and hold met at WC and BC and the routed
                                   netlist proved equal to the RTL: rob, amap, load, latency, fetch,
-                                  outwr, stats, sched, pool_prep, pool_out and pool_acc_slice. The
-                                  scheduler and the channel are synthesized with constant and equal
-                                  registers kept, and their comparisons are guided by the stages of
-                                  that synthesis. Without the kept registers the scheduler's
-                                  comparison found no relation between the registers within 1,340
-                                  s. Its 68 registers without a partner were 34 unread bits of the
-                                  bank state's issue register and 16 bank bits of the queues'
-                                  registered offers, removed by synthesis, the odd bits of the
-                                  hurry register merged with the even ones, and the hurry bits of
-                                  bank groups 2 and 3, which synthesis had removed as constant
-                                  because a signed loop index read them out of range. That index is
-                                  fixed in the RTL. The refresh manager, the arbiter, the host's
-                                  frontend, the host and the channel changed in this release (idle
-                                  entry withdrawal, refresh limits in force) and pass on the RTL
-                                  before those changes, the channel proved equal in 33 s. They were
-                                  not laid out again. pool_in passes on its unchanged RTL but was
-                                  not laid out again after the pooling package gained the
-                                  accumulator's add functions. The accumulator stage is split into
-                                  eight identical slices of 16 lanes, and one slice passes. The
-                                  stage laid out alone around eight placed slices (pool_acc)
-                                  misses: its own 8,438 cells meet the clock in synthesis with 38.2
-                                  ps to spare, but after clock tree synthesis the worst WC setup
-                                  slack was -895.3 ps, from the bias term registers through the
-                                  bias sum to the bag record's output, which leaves the stage after
-                                  a 104-bit add with no register. 1,895 endpoints missed, and
-                                  global routing was short of tracks on 687,872 gcell edges after 8
-                                  extra iterations, when the run was stopped after about 30
-                                  minutes. That output must be registered in the RTL without
-                                  changing the stage's cycle timing, and the 1,680 row-constant
-                                  inputs of each slice call for a planned floorplan or wider
-                                  slices. The pooling unit (pool), which places the eight slices
-                                  beside its other stages, was not laid out. The block synthesis
-                                  script now keeps registers for two blocks, and the other blocks'
-                                  netlists were not synthesized again to show that they are
-                                  unchanged.
+                                  outwr, stats, sched, refresh, cmdarb, frontend, channel,
+                                  pool_prep, pool_out and pool_acc_slice. The scheduler and the
+                                  channel are synthesized with constant and equal registers kept,
+                                  and their comparisons are guided by the stages of that synthesis.
+                                  Without the kept registers the scheduler's comparison found no
+                                  relation between the registers within 1,340 s. Its 68 registers
+                                  without a partner were 34 unread bits of the bank state's issue
+                                  register and 16 bank bits of the queues' registered offers,
+                                  removed by synthesis, the odd bits of the hurry register merged
+                                  with the even ones, and the hurry bits of bank groups 2 and 3,
+                                  which synthesis had removed as constant because a signed loop
+                                  index read them out of range. That index is fixed in the RTL. The
+                                  host unit contains the frontend, which changed in this release
+                                  (the REF_LIMITS register), and passes on the RTL before that
+                                  change. pool_in passes on its unchanged RTL but was not laid out
+                                  again after the pooling package gained the accumulator's add
+                                  functions. The accumulator stage is split into eight identical
+                                  slices of 16 lanes, and one slice passes. The stage laid out
+                                  alone around eight placed slices (pool_acc) misses: its own 8,438
+                                  cells meet the clock in synthesis with 38.2 ps to spare, but
+                                  after clock tree synthesis the worst WC setup slack was -895.3
+                                  ps, from the bias term registers through the bias sum to the bag
+                                  record's output, which leaves the stage after a 104-bit add with
+                                  no register. 1,895 endpoints missed, and global routing was short
+                                  of tracks on 687,872 gcell edges after 8 extra iterations, when
+                                  the run was stopped after about 30 minutes. That output must be
+                                  registered in the RTL without changing the stage's cycle timing,
+                                  and the 1,680 row-constant inputs of each slice call for a
+                                  planned floorplan or wider slices. The pooling unit (pool), which
+                                  places the eight slices beside its other stages, was not laid
+                                  out. The block synthesis script now keeps registers for the
+                                  scheduler and the channel, and the rob, amap, load, latency,
+                                  fetch, outwr, stats and pooling blocks were not synthesized again
+                                  to show that their netlists are unchanged.
 6   Coverage not in CI            make coverage runs the tests of make test under Verilator with
                                   line, branch and cover-point coverage and is kept out of CI,
                                   because with it the suite would run twice. Its last figures in
@@ -266,7 +265,10 @@ No. Item                          Reason and state
                                   and 1 (the 2 * a count), and top_fallback_low_limits checks that
                                   the first and third of any three fallback REFABs are a tREFI
                                   apart.
-
+18  Drain held by the oldest read A watermark drain whose writes all fall in the bank of the
+                                  channel's oldest read, when that read misses, can stay on for the
+                                  whole drain hold of 512 cycles before its first WR, as the rules
+                                  of section 7.2 allow. It is slow but bounded.
 19  Simulator restarts under      Under memory pressure the simulator of ``make test`` can restart
     memory pressure               a run after an internal fault and print that the output before
                                   the restart is not to be trusted. The runs seen ended normally.
