@@ -13,8 +13,8 @@ and pools them into FP16 vectors. The host posts jobs in a descriptor ring in
 host memory. Each job names a table, an offsets array, an index array, an
 optional weight array and an output buffer. The engine reads the indices over
 its AXI4 master, maps every row to a channel, bank, row and column, reads the
-row record out of order, restores index order in the reorder buffer,
-dequantizes and accumulates it, and writes one FP16 vector per bag and one
+row record out of order, restores index order in the reorder buffer, checks
+and corrects the record of a table with ECC, dequantizes and accumulates it, and writes one FP16 vector per bag and one
 completion record per job back to host memory. Tables are written into engine
 memory through an AXI4 slave window.
 
@@ -176,8 +176,10 @@ Offset      Name              Access Fields
 0x1000+16t  TABLE[t].BASE_LO  RW     table base bits 31:5 in engine memory
 0x1004+16t  TABLE[t].BASE_HI  RW     1:0 table base bits 33:32
 0x1008+16t  TABLE[t].ROWS     RW     row count
-0x100C+16t  TABLE[t].GEOM     RW     9:0 D, 25:16 stride in 32-byte units
+0x100C+16t  TABLE[t].GEOM     RW     9:0 D, 25:16 stride in 32-byte units, 31 ECC record (5.5)
 0x2000      CYCLES_LO, _HI    RO     64-bit cycle count since CLEAR or reset
+0x2008      ECC_CORRECTED     RO     words corrected by the check stage (5.5)
+0x200C      ECC_UNCORRECTED   RO     rows found uncorrectable by the check stage (5.5)
 0x2100+256c CHAN[c] counters  RO     +0x00 bursts, +0x04 postponed, +0x08 forced, +0x0C REFab,
                                      +0x10 REFpb, +0x14 tag errors, +0x40+4b max owed of bank b,
                                      +0x80+4i read latency histogram bin i (0 to 15)
@@ -226,8 +228,10 @@ applies to pieces returned from the next cycle.
 --------------------
 
 A table descriptor is four registers (section 4.1). D is 32 to 512 in steps
-of 32. The stride is in 32-byte units and must be at least the record's burst
-count ``ceil((4 + D/2) / 32)``. A table whose fields break these rules, or
+of 32. GEOM bit 31 selects the ECC record of section 5.5, and a table without
+it holds the plain record of section 5.4. The stride is in 32-byte units and
+must be at least the record's burst count, ``ceil((4 + D/2) / 32)`` for a
+plain record and ``ceil((4 + D/2) / 28)`` for an ECC record. A table whose fields break these rules, or
 whose row count is zero, gives a descriptor error to every job that names it.
 
 5.2 Job descriptor
@@ -265,7 +269,8 @@ A completion record is 32 bytes at ``CQ_BASE + 32 * entry``.
 ======== ============ =================================================================
 Bytes    Name         Description
 ======== ============ =================================================================
-0-3      STATUS       3:0 status code, 8 skipped indices present, 9 vector write error
+0-3      STATUS       3:0 status code, 8 skipped indices present, 9 vector write error,
+                      10 uncorrectable rows skipped
 4-7      TAG          job tag from the descriptor
 8-11     BAGS         number of bags written, always a prefix 0 to BAGS - 1
 12-15    FIRST_SKIP   position of the first skipped index, 0xFFFFFFFF if none
@@ -287,6 +292,7 @@ Code Name            Meaning and ABORT_POS
 3    ABORT_BAG       decreasing offset or a bag over 65,535 indices, bag number
 4    DESC_ERROR      bad descriptor, nothing written, ABORT_POS 0xFFFFFFFF
 5    HOST_ABORT      ended by CTRL.ABORT, ABORT_POS 0xFFFFFFFF
+6    ABORT_ECC       uncorrectable row under the abort policy, index position
 ==== =============== ==========================================================
 
 5.4 Row record
@@ -297,6 +303,66 @@ in bytes 2 and 3, and D unsigned 4-bit values from byte 4. Element 2i is the
 low nibble and element 2i+1 the high nibble of byte 4 + i. The record of row
 ``r`` starts at burst address ``base + r * stride`` and takes
 ``ceil((4 + D/2) / 32)`` bursts. Padding is never read.
+
+5.5 ECC row record
+------------------
+
+LPDDR-class channels carry no ECC pins, so a table with the ECC bit holds
+check bits inline in each record. The record's 8-byte words each hold seven
+bytes of the plain record of section 5.4 followed by one check byte, so plain
+byte ``p`` is stored at byte ``p + floor(p / 7)`` of the record, and the
+record takes ``ceil((4 + D/2) / 28)`` bursts (three at D = 128, five at
+D = 224, ten at D = 512). Word ``w`` is checked when ``7w`` is below the
+plain record length ``4 + D/2``. The data bytes of the last checked word at
+or beyond that length are taken as zero by the code, whatever is stored, and
+the words after it are padding and are never checked. Because every check
+byte lies in its own word's burst, a window write of whole bursts changes
+data and check bits together. Software writes the check bytes with the
+record through the load window.
+
+The code is a (64,56) Hsiao code. Data bit ``i`` of a word is bit ``i mod 8``
+of its data byte ``floor(i / 8)``, and check bit ``j`` is bit ``j`` of the
+word's byte 7. The column of data bit ``i`` is the ``i``-th 8-bit value of
+weight three in increasing order (0x07, 0x0B, 0x0D, ... 0xE0), and the
+column of check bit ``j`` has bit ``j`` alone. Check bit ``j`` is the even
+parity of the data bits whose column holds bit ``j``, listed below.
+
+========= ===============================================================
+Check bit Data bits covered
+========= ===============================================================
+0         0 1 2 4 5 7 10 11 13 16 20 21 23 26 30 35 36 38 41 45 50
+1         0 1 3 4 6 8 10 12 14 17 20 22 24 27 31 35 37 39 42 46 51
+2         0 2 3 5 6 9 11 12 15 18 21 22 25 28 32 36 37 40 43 47 52
+3         1 2 3 7 8 9 13 14 15 19 23 24 25 29 33 38 39 40 44 48 53
+4         4 5 6 7 8 9 16 17 18 19 26 27 28 29 34 41 42 43 44 49 54
+5         10 11 12 13 14 15 16 17 18 19 30 31 32 33 34 45 46 47 48 49 55
+6         20 21 22 23 24 25 26 27 28 29 30 31 32 33 34 50 51 52 53 54 55
+7         35 36 37 38 39 40 41 42 43 44 45 46 47 48 49 50 51 52 53 54 55
+========= ===============================================================
+
+The syndrome of a word is its stored check byte XOR the check byte computed
+from its data. Its meaning is given below.
+
+================= ================================================================
+Syndrome          Meaning
+================= ================================================================
+zero              no error
+weight one        error in the check bit, data used as stored, word corrected
+weight three      error in the data bit with that column, which is flipped,
+                  word corrected
+weight 2, 4, 6, 8 uncorrectable (two bits, or more)
+weight 5 or 7     uncorrectable (no column has that value)
+================= ================================================================
+
+A row is uncorrectable when any of its checked words is. A corrected word
+changes nothing that the host sees except ECC_CORRECTED. An uncorrectable row
+is handled by the job's error policy (section 8.3) and counted once in
+ECC_UNCORRECTED. Both counters count the words and rows of every ECC row that
+the check stage checks, that is every row of a job up to and including an
+uncorrectable row that aborts it, and any row drained after a host abort. The
+rows of a job still in flight after its uncorrectable row are read and
+discarded unchecked. The counters are 32 bits, saturate, and are
+cleared by reset and by CTRL.CLEAR.
 
 6. Arithmetic
 =============
@@ -415,8 +481,8 @@ the cycles of every term, the power-state terms included, are counted.
 The service term S covers the requests accepted ahead of the request once it
 is past the age cap, each taken as a row miss in the request's own bank, and
 one more piece for the row cycle in progress when it ages. N is the burst
-count of the largest record, ceil((4 + DIM_LIMIT / 2) / 32), which is 9. The
-8 cycles cover the pick pipeline. The third term is the drain hold.
+count of the largest record of either format, ceil((4 + DIM_LIMIT / 2) / 28)
+for the ECC record, which is 10. The 8 cycles cover the pick pipeline. The third term is the drain hold.
 
 The refresh term R counts every refresh that covers the request's bank
 within its wait. Each costs tREF, which is tREFab = tRPab + tRFCab for a
@@ -453,16 +519,16 @@ although they are not part of B.
 The bound holds for every value of REF_CTRL and SCHED_AGE. It is finite for
 the timing tables of section 7.4 on which refresh leaves room for other
 commands, because R then grows more slowly than B. The table below gives the
-terms for the reset timing table (tPIECE = 68 tCK, tWRITE = 58 tCK), the
+terms for the reset timing table (tPIECE = 72 tCK, tWRITE = 58 tCK), the
 reset SCHED_AGE of 256 and the reset postpone and pull-in limits of 8, in
 engine cycles for the default build, for a wait with no power state.
 
 =================== ======= ======== ======= ======= ======= ==============
 Refresh mode        S       Hold     n       f       R       B
 =================== ======= ======== ======= ======= ======= ==============
-All-bank            4,074   512      22      0       3,267   8,109
-Per-bank            4,074   512      21      6       2,519   7,361
-Round-robin         4,074   512      5       0       388     5,230
+All-bank            4,204   512      22      0       3,267   8,239
+Per-bank            4,204   512      21      6       2,519   7,491
+Round-robin         4,204   512      5       0       388     5,360
 =================== ======= ======== ======= ======= ======= ==============
 
 With the same settings, a wait through one or two self-refresh stays has the
@@ -472,9 +538,9 @@ becomes 22 and f becomes 7.
 =================== =============== ===============
 Refresh mode        B, one SRX      B, two SRX
 =================== =============== ===============
-All-bank            8,402           8,695
-Per-bank            7,654           8,173
-Round-robin         5,523           5,816
+All-bank            8,532           8,825
+Per-bank            7,784           8,303
+Round-robin         5,653           5,946
 =================== =============== ===============
 
 The age of a request stops at 65,535 engine cycles. While B is below that,
@@ -704,7 +770,9 @@ resource.
 * Row updates against gathers. A gather row read and a window write of the
   same DRAM row are performed in the order in which the channel accepted them.
   A row record that lies in one DRAM row is read either wholly before or
-  wholly after any one write burst to it. Which of two racing requests is
+  wholly after any one write burst to it. On a table with ECC a gather that
+  races a write of whole bursts therefore sees each burst old or new, with no
+  false error. Which of two racing requests is
   accepted first is not defined. Software that needs a gather to see a
   whole update uses the fence.
 * The fence. A job with the fence bit enqueues no row until every window
@@ -731,6 +799,15 @@ offset-read error is taken first, then a decreasing offset or an over-long
 bag, then the positions of the bag in order. FIRST_SKIP and SKIPS count the
 skips before ABORT_POS, including those in the aborted bag.
 
+Every error is settled in index order, whether the fetcher finds it or the
+check stage finds it at release, and the first error by index position wins.
+The fetcher emits no row at or after its own error, so an uncorrectable row
+always precedes the fetcher's error and its outcome replaces the fetcher's.
+Under the skip policy an uncorrectable row adds to SKIPS and FIRST_SKIP as a
+skipped index does and sets status bit 10. Under the abort policy the job
+ends with ABORT_ECC at the row's position, and the fetcher is told to stop
+the job to save bandwidth.
+
 =========================================== =====================================================
 Case                                        Outcome
 =========================================== =====================================================
@@ -739,6 +816,10 @@ index not below the row count, skip policy  row contributes nothing, bag continu
 index out of range, abort policy            ABORT_INDEX from the bag holding the index
 error response on an offset, index or       ABORT_READ from the first bag whose bounds or rows the
 weight read                                 failed beat covers, under either policy
+uncorrectable ECC row, skip policy          row contributes nothing, bag continues, FIRST_SKIP,
+                                            SKIPS and status bit 10 report it
+uncorrectable ECC row, abort policy         ABORT_ECC from the bag holding the row, later jobs
+                                            in flight are not affected
 decreasing offset, bag over 65,535 indices  ABORT_BAG from that bag
 bad table or misaligned address             DESC_ERROR, nothing written
 error response on a vector write            job completes with status bit 9 set; later vectors
@@ -792,7 +873,7 @@ while valid is high and ready is low. Credit pushes have no ready.
 
 ``job_valid`` and ``job_t`` are broadcast once per job by the host side when
 the job is dispatched into slot ``slot`` (0 to 3). Every consumer latches the
-fields it needs by slot. A slot is reused only after its completion record has
+fields it needs by slot. ``ecc`` is the table's ECC bit. A slot is reused only after its completion record has
 been written, by which time no token of the slot is left in any unit.
 
 9.2 Tokens
@@ -804,8 +885,9 @@ lane. A token with ``has_row`` carries a range-checked index and its weight. A
 token without a row carries only flags: a skipped index, the end of an empty
 bag (``bag_first`` and ``bag_last``), the end of a dropped bag (``bag_last``
 and ``bag_drop``) or the end of a job with no further rows (``job_last``).
-Every job ends with exactly one token holding ``job_last``, including a job
-with a descriptor error or no bags. ``seq`` counts tokens modulo 2^16 across
+A skipped index has ``skip`` set, so each token with ``has_row`` or
+``skip`` is one index position. Every job ends with exactly one token holding
+``job_last``, including a job with a descriptor error or no bags. ``seq`` counts tokens modulo 2^16 across
 jobs. In plain-sum mode the fetcher puts 1.0 (0x3C00) in the weight, and
 pooling always uses the token's weight.
 
@@ -817,7 +899,9 @@ in order, modulo its size, and the tag of burst ``k`` of a piece is its start
 line plus ``k``, modulo 2^10. A piece may wrap past the end of its partition.
 Partition sizes are powers of two, so the reorder buffer takes a tag modulo
 its partition size and no other unit needs to know that size. ``order_t`` carries, for up to two pieces, the partition, the
-start line and the burst count, with the token's weight and flags. The
+start line and the burst count, with the token's weight and flags
+(``skip`` included). The burst count of a row follows the table's record
+format (section 5.1). The
 reorder buffer accepts up to two order entries per cycle without
 backpressure. It returns ``ord_free`` (entries released this cycle, 0 to 4)
 and ``line_free[c]`` (lines released from partition ``c``, 0 to 4). The
@@ -864,17 +948,55 @@ after they rise, so a piece may still start on the bank in that cycle. The sched
 issued some but not all of its bursts), ``rd_pending`` and ``wr_pending`` (the
 bank has queued reads or writes) and ``drain``.
 
-9.6 Release and pooling
------------------------
+9.6 Release, check stage and pooling
+------------------------------------
 
-The reorder buffer releases up to four lanes of ``rel_t`` per cycle in index
-order, lanes valid as a prefix, and ``rel_ready`` takes every valid lane. A
-lane holds one line, or for a token without a row a lane with ``has_line``
-low and both ``row_first`` and ``row_last`` high. ``row_first`` and
-``row_last`` mark the row's first and last lane, and every lane carries its
-token's weight, flags, slot and sequence number. Four lanes carry 1.33 rows
-per cycle at D = 128 and 0.44 at D = 512, so pooling's own capacity of two
-and one half rows per cycle is measured with the lanes full. The
-pool unit emits ``vec_beat_t`` of 16 FP16 elements, ``first`` and ``last``
-marking a bag's vector, and a beat with ``job_end`` and no data after the last
-vector of each job.
+The reorder buffer releases up to four lanes of ``rob_rel_t`` per cycle in
+index order, lanes valid as a prefix, and ``rel_ready`` takes every valid
+lane. A lane holds one line, or for a token without a row a lane with
+``has_line`` low and both ``row_first`` and ``row_last`` high. ``row_first``
+and ``row_last`` mark the row's first and last lane, and every lane carries
+its token's weight, flags, slot and sequence number.
+
+The check stage ``evn_ecc`` takes these lanes and passes ``rel_t`` lanes, the
+same fields without ``skip``, to pooling under the same rules. It latches the
+table's ECC bit, D and the job's policy by slot at dispatch. The lines of a
+row without ECC pass unchanged. The lines of an ECC row are checked and
+corrected (section 5.5) and packed into the ``ceil((4 + D/2) / 32)`` lines of
+the plain record, so pooling sees a plain record of the same D. An
+uncorrectable row leaves as follows, with its token's weight and slot.
+
+================================= =====================================================
+Row                               Lanes passed to pooling
+================================= =====================================================
+skip policy                       one lane without a line and with the row's bag flags,
+                                  as a skipped index
+abort policy, first row of a bag  one lane with ``job_last`` only
+abort policy, later row of a bag  one lane with ``bag_last`` and ``bag_drop``, then one
+                                  with ``job_last`` only
+================================= =====================================================
+
+After an abort every later lane of the job is dropped, and its ``job_last``
+lane, if not yet passed, is not passed again. The stage holds each row until
+its last line has been checked, so no line of an uncorrectable row reaches
+pooling. A row leaves the stage a fixed number of cycles after its last line
+entered it, the same for rows with and without ECC, whenever pooling takes
+every lane and no earlier line is waiting. Rows of different jobs and tables
+pass back to back at four lanes per cycle, and lanes are never reordered.
+
+The stage counts index positions by slot (each ``row_first`` lane that holds a
+line or has ``skip``), and keeps one ``ecc_sum_t`` per slot, cleared at
+dispatch. Under the abort policy it records the first uncorrectable row's
+position and pulses ``ecc_stop`` with the slot to the fetcher, which then ends
+the job as it ends a killed one. Under the skip policy it counts the
+uncorrectable rows and records the first one's position. A slot's summary is
+final when the job's ``job_last`` lane leaves the stage, before pooling ends
+the job, and the completion writer merges it with the fetcher's summary
+(section 8.3). The stage also reports the corrected words (0 to 16) and the
+uncorrectable rows (0 to 4) of each cycle to the counters.
+
+Four lanes carry 1.33 rows per cycle at D = 128 and 0.44 at D = 512, so
+pooling's own capacity of two and one half rows per cycle is measured with
+the lanes full. The pool unit emits ``vec_beat_t`` of 16 FP16 elements,
+``first`` and ``last`` marking a bag's vector, and a beat with ``job_end``
+and no data after the last vector of each job.

@@ -209,6 +209,7 @@ enum evn_cmd {
 #define EVN_TABLE_BASE_HI_MASK     0x00000003u
 #define EVN_TABLE_GEOM_DIM(d)      ((uint32_t)(d) & 0x3FFu)
 #define EVN_TABLE_GEOM_STRIDE(s)   (((uint32_t)(s) & 0x3FFu) << 16)
+#define EVN_TABLE_GEOM_ECC         (1u << 31)
 
 #define EVN_DIM_MIN                32u
 #define EVN_DIM_STEP               32u
@@ -217,12 +218,21 @@ enum evn_cmd {
 /* Bursts of 32 bytes taken by one row record of dimension d */
 #define EVN_RECORD_BURSTS(d)       ((4u + (uint32_t)(d) / 2u + 31u) / 32u)
 
+/* Bursts taken by an ECC row record, 28 record bytes to a burst */
+#define EVN_ECC_RECORD_BURSTS(d)   ((4u + (uint32_t)(d) / 2u + 27u) / 28u)
+
+/* Hsiao (64,56) check bit j covers data bit i when bit j of the i-th byte of
+ * weight three (in increasing order) is set */
+#define EVN_ECC_WORD_DATA_BYTES    7u
+
 /* ============================================================================
  * Counters
  * ============================================================================
  */
 #define EVN_CYCLES_LO              0x2000u
 #define EVN_CYCLES_HI              0x2004u
+#define EVN_ECC_CORRECTED          0x2008u
+#define EVN_ECC_UNCORRECTED        0x200Cu
 #define EVN_CHAN(c)                (0x2100u + 0x100u * (uint32_t)(c))
 #define EVN_CHAN_BURSTS(c)         (EVN_CHAN(c) + 0x00u)
 #define EVN_CHAN_POSTPONED(c)      (EVN_CHAN(c) + 0x04u)
@@ -261,6 +271,7 @@ struct evn_job_desc {
 #define EVN_CPL_STATUS_CODE(v)     ((v) & 0xFu)
 #define EVN_CPL_SKIPPED            (1u << 8)
 #define EVN_CPL_VECTOR_WRITE_ERROR (1u << 9)
+#define EVN_CPL_ECC_SKIPPED        (1u << 10)
 #define EVN_CPL_NO_POSITION        0xFFFFFFFFu
 
 enum evn_cpl_status {
@@ -269,7 +280,8 @@ enum evn_cpl_status {
   EVN_ST_ABORT_READ  = 2,
   EVN_ST_ABORT_BAG   = 3,
   EVN_ST_DESC_ERROR  = 4,
-  EVN_ST_HOST_ABORT  = 5
+  EVN_ST_HOST_ABORT  = 5,
+  EVN_ST_ABORT_ECC   = 6
 };
 
 struct evn_completion {

@@ -30,7 +30,8 @@ package evn_pkg;
   localparam int DIM_MAX = 512;
   localparam int STRIDE_W = 10;
   localparam int NBURST_W = 4;
-  localparam int MAX_REC_BURSTS = 9;
+  localparam int MAX_REC_BURSTS = 10;
+  localparam int MAX_PLAIN_BURSTS = 9;
   localparam int SEQ_W = 16;
   localparam int HOST_ADDR_W = 64;
   localparam int AXI_DATA_W = 256;
@@ -203,6 +204,7 @@ package evn_pkg;
     logic [31:0]             table_rows;
     logic [DIM_W-1:0]        dim;
     logic [STRIDE_W-1:0]     stride;
+    logic                    ecc;
     logic                    desc_error;
   } job_t;
 
@@ -211,6 +213,7 @@ package evn_pkg;
   // ==========================================================================
   typedef struct packed {
     logic              has_row;
+    logic              skip;
     logic [31:0]       index;
     logic [FP16_W-1:0] weight;
     logic              bag_first;
@@ -233,6 +236,7 @@ package evn_pkg;
     logic [ROB_LINE_W-1:0] line1;
     logic [NBURST_W-1:0]   count1;
     logic [FP16_W-1:0]     weight;
+    logic                  skip;
     logic                  bag_first;
     logic                  bag_last;
     logic                  bag_drop;
@@ -271,8 +275,23 @@ package evn_pkg;
   } rob_wr_t;
 
   // ==========================================================================
-  // Release lanes from the reorder buffer to pooling
+  // Release lanes: reorder buffer to check stage, check stage to pooling
   // ==========================================================================
+  typedef struct packed {
+    logic              has_line;
+    logic              row_first;
+    logic              row_last;
+    logic [FP16_W-1:0] weight;
+    logic              skip;
+    logic              bag_first;
+    logic              bag_last;
+    logic              bag_drop;
+    logic              job_last;
+    logic [SLOT_W-1:0] slot;
+    logic [SEQ_W-1:0]  seq;
+    logic [LINE_W-1:0] data;
+  } rob_rel_t;
+
   typedef struct packed {
     logic              has_line;
     logic              row_first;
@@ -307,7 +326,8 @@ package evn_pkg;
     ST_ABORT_READ  = 4'd2,
     ST_ABORT_BAG   = 4'd3,
     ST_DESC_ERROR  = 4'd4,
-    ST_HOST_ABORT  = 4'd5
+    ST_HOST_ABORT  = 4'd5,
+    ST_ABORT_ECC   = 4'd6
   } status_e;
 
   typedef struct packed {
@@ -317,6 +337,14 @@ package evn_pkg;
     logic [31:0]       skip_count;
     logic [31:0]       abort_pos;
   } summary_t;
+
+  // Check-stage outcome of one job, settled in index order
+  typedef struct packed {
+    logic        abort;
+    logic [31:0] abort_pos;
+    logic [31:0] first_skip;
+    logic [31:0] skip_count;
+  } ecc_sum_t;
 
   // ==========================================================================
   // Per-channel events for the counters
@@ -341,6 +369,55 @@ package evn_pkg;
     logic [DIM_W+1:0] bytes;
     bytes = {2'b00, dim >> 1} + (DIM_W + 2)'(4 + 31);
     return NBURST_W'(bytes >> 5);
+  endfunction
+
+  // ECC record: seven data bytes and one check byte per 8-byte word
+  localparam int ECC_WORD_DATA = 7;
+  localparam int ECC_DATA_W = 8 * ECC_WORD_DATA;
+  localparam int ECC_CHECK_W = 8;
+  localparam int ECC_WORDS = LINE_BYTES / 8;
+  localparam int ECC_LINE_DATA = ECC_WORDS * ECC_WORD_DATA;
+
+  function automatic logic [NBURST_W-1:0] record_bursts_ecc(input logic [DIM_W-1:0] dim);
+    logic [DIM_W+1:0] bytes;
+    bytes = {2'b00, dim >> 1} + (DIM_W + 2)'(4 + ECC_LINE_DATA - 1);
+    return NBURST_W'(bytes / (DIM_W + 2)'(ECC_LINE_DATA));
+  endfunction
+
+  function automatic logic [NBURST_W-1:0] table_bursts(input logic [DIM_W-1:0] dim,
+                                                       input logic ecc);
+    return ecc ? record_bursts_ecc(dim) : record_bursts(dim);
+  endfunction
+
+  // Hsiao (64,56) columns: data bit i takes the i-th byte of weight three in
+  // increasing order, and check bit j has the column with bit j alone.
+  typedef logic [ECC_DATA_W-1:0][ECC_CHECK_W-1:0] ecc_columns_t;
+
+  function automatic ecc_columns_t ecc_columns();
+    ecc_columns_t columns;
+    int           count;
+    columns = '0;
+    count   = 0;
+    for (int value = 0; value < 256; value++) begin
+      if ($countones(value[ECC_CHECK_W-1:0]) == 3) begin
+        columns[count] = value[ECC_CHECK_W-1:0];
+        count++;
+      end
+    end
+    return columns;
+  endfunction
+
+  localparam ecc_columns_t ECC_COLUMNS = ecc_columns();
+
+  function automatic logic [ECC_CHECK_W-1:0] ecc_check(input logic [ECC_DATA_W-1:0] data);
+    logic [ECC_CHECK_W-1:0] check;
+    check = '0;
+    for (int bit_index = 0; bit_index < ECC_DATA_W; bit_index++) begin
+      if (data[bit_index]) begin
+        check = check ^ ECC_COLUMNS[bit_index];
+      end
+    end
+    return check;
   endfunction
 
   // Refresh limits in force. The manager and the REF_LIMITS read both take

@@ -98,11 +98,14 @@ package evn_reg_pkg;
   localparam int TABLE_ROWS = 8;
   localparam int TABLE_GEOM = 12;
   localparam int GEOM_STRIDE_LSB = 16;
+  localparam int GEOM_ECC_BIT = 31;
 
   localparam int INIT_STRIDE_BYTES = 8;
 
   localparam logic [ADDR_W-1:0] REG_CYCLES_LO = 16'h2000;
   localparam logic [ADDR_W-1:0] REG_CYCLES_HI = 16'h2004;
+  localparam logic [ADDR_W-1:0] REG_ECC_CORRECTED = 16'h2008;
+  localparam logic [ADDR_W-1:0] REG_ECC_UNCORRECTED = 16'h200c;
   localparam logic [ADDR_W-1:0] REG_CHAN_BASE = 16'h2100;
   localparam int CHAN_STRIDE_BYTES = 'h0100;
   localparam int CNT_BURSTS = 'h00;
