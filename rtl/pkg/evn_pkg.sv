@@ -340,7 +340,7 @@ package evn_pkg;
 
   // Check-stage outcome of one job, settled in index order
   typedef struct packed {
-    logic        abort;
+    logic        aborted;
     logic [31:0] abort_pos;
     logic [31:0] first_skip;
     logic [31:0] skip_count;
