@@ -141,7 +141,9 @@ enum {
   ST_ABORT_INDEX = 1,
   ST_ABORT_READ  = 2,
   ST_ABORT_BAG   = 3,
-  ST_DESC_ERROR  = 4
+  ST_DESC_ERROR  = 4,
+  ST_HOST_ABORT  = 5,
+  ST_ABORT_ECC   = 6
 };
 
 typedef struct {
@@ -149,6 +151,7 @@ typedef struct {
   uint32_t rows;
   uint32_t dim;
   uint32_t stride;
+  uint32_t ecc;
 } table_t;
 
 typedef struct {
@@ -165,6 +168,7 @@ typedef struct {
   uint32_t  bags_written;
   uint32_t  first_skip;
   uint32_t  skips;
+  uint32_t  ecc_skips;
   uint32_t  abort_pos;
   uint32_t  ring_index;
   uint32_t  halted;
@@ -182,6 +186,8 @@ static uint64_t     dev_mask = (1ULL << 34) - 1;
 static job_result_t job;
 static element_t    bag[DIM_MAX];
 static uint32_t     bag_dim;
+static uint64_t     ecc_corrected;
+static uint64_t     ecc_uncorrected;
 
 static void job_clear(void)
 {
@@ -334,6 +340,167 @@ uint16_t evn_model_bag_result(uint32_t elem)
 }
 
 // ============================================================================
+// ECC record code
+// ============================================================================
+#define ECC_WORD_DATA   7
+#define ECC_DATA_BITS   56
+#define ECC_BURST_DATA  28
+#define ECC_RECORD_MAX  (10 * 32)
+
+/* Data bits covered by each check bit, as the specification lists them */
+static const uint8_t ecc_cover[8][21] = {
+  {0, 1, 2, 4, 5, 7, 10, 11, 13, 16, 20, 21, 23, 26, 30, 35, 36, 38, 41, 45, 50},
+  {0, 1, 3, 4, 6, 8, 10, 12, 14, 17, 20, 22, 24, 27, 31, 35, 37, 39, 42, 46, 51},
+  {0, 2, 3, 5, 6, 9, 11, 12, 15, 18, 21, 22, 25, 28, 32, 36, 37, 40, 43, 47, 52},
+  {1, 2, 3, 7, 8, 9, 13, 14, 15, 19, 23, 24, 25, 29, 33, 38, 39, 40, 44, 48, 53},
+  {4, 5, 6, 7, 8, 9, 16, 17, 18, 19, 26, 27, 28, 29, 34, 41, 42, 43, 44, 49, 54},
+  {10, 11, 12, 13, 14, 15, 16, 17, 18, 19, 30, 31, 32, 33, 34, 45, 46, 47, 48, 49, 55},
+  {20, 21, 22, 23, 24, 25, 26, 27, 28, 29, 30, 31, 32, 33, 34, 50, 51, 52, 53, 54, 55},
+  {35, 36, 37, 38, 39, 40, 41, 42, 43, 44, 45, 46, 47, 48, 49, 50, 51, 52, 53, 54, 55}
+};
+
+static uint8_t ecc_column(uint32_t data_bit)
+{
+  uint8_t column = 0;
+
+  for (uint32_t j = 0; j < 8; j++)
+    for (uint32_t k = 0; k < 21; k++)
+      if (ecc_cover[j][k] == data_bit)
+        column |= (uint8_t)(1u << j);
+  return column;
+}
+
+static uint32_t weight8(uint8_t value)
+{
+  uint32_t count = 0;
+
+  for (; value; value &= (uint8_t)(value - 1))
+    count++;
+  return count;
+}
+
+uint8_t evn_model_ecc_check_byte(unsigned long long data)
+{
+  uint8_t check = 0;
+
+  for (uint32_t j = 0; j < 8; j++) {
+    uint32_t parity = 0;
+
+    for (uint32_t k = 0; k < 21; k++)
+      parity ^= (uint32_t)(data >> ecc_cover[j][k]) & 1u;
+    check |= (uint8_t)(parity << j);
+  }
+  return check;
+}
+
+uint32_t evn_model_record_bursts(uint32_t dim, uint32_t ecc)
+{
+  uint32_t length = 4 + dim / 2;
+
+  return ecc ? (length + ECC_BURST_DATA - 1) / ECC_BURST_DATA : (length + 31) / 32;
+}
+
+/* 56 data bits of a word, with the bytes at or beyond the record length as zero */
+static uint64_t ecc_word_data(const uint8_t *word, uint32_t first_byte, uint32_t length)
+{
+  uint64_t data = 0;
+
+  for (uint32_t k = 0; k < ECC_WORD_DATA; k++)
+    if (first_byte + k < length)
+      data |= (uint64_t)word[k] << (8 * k);
+  return data;
+}
+
+/*
+ * Stored layout of an ECC record. Every word keeps seven bytes of the plain
+ * buffer as given, junk beyond the record length included, and its check
+ * byte covers those bytes with the junk taken as zero. Padding words get
+ * the code of their own bytes, which nothing reads.
+ */
+void evn_model_ecc_encode(uint32_t dim, const svBitVecVal *plain, svBitVecVal *stored)
+{
+  uint32_t length = 4 + dim / 2;
+  uint32_t words = evn_model_record_bursts(dim, 1) * 4;
+  uint8_t  out[ECC_RECORD_MAX];
+
+  memset(out, 0, sizeof(out));
+  for (uint32_t w = 0; w < words && w < ECC_RECORD_MAX / 8; w++) {
+    uint8_t *word = &out[8 * w];
+
+    for (uint32_t k = 0; k < ECC_WORD_DATA; k++) {
+      uint32_t p = ECC_WORD_DATA * w + k;
+      word[k] = (uint8_t)(plain[p / 4] >> (8 * (p % 4)));
+    }
+    word[7] = evn_model_ecc_check_byte(
+        ecc_word_data(word, ECC_WORD_DATA * w, ECC_WORD_DATA * w < length ? length : ~0u));
+  }
+  for (uint32_t i = 0; i < ECC_RECORD_MAX / 4; i++)
+    stored[i] = (uint32_t)out[4 * i] | (uint32_t)out[4 * i + 1] << 8 |
+                (uint32_t)out[4 * i + 2] << 16 | (uint32_t)out[4 * i + 3] << 24;
+}
+
+typedef struct {
+  uint32_t corrected;
+  uint32_t uncorrectable;
+} ecc_outcome_t;
+
+enum {
+  WORD_CLEAN,
+  WORD_CORRECTED,
+  WORD_UNCORRECTABLE
+};
+
+/* Checks one stored word and corrects its data bits in place */
+static uint32_t ecc_decode_word(const uint8_t *word, uint32_t first_byte, uint32_t length,
+                                uint64_t *data)
+{
+  uint8_t  syndrome;
+  uint32_t weight;
+
+  *data = ecc_word_data(word, first_byte, length);
+  syndrome = word[7] ^ evn_model_ecc_check_byte(*data);
+  weight = weight8(syndrome);
+  if (weight == 0)
+    return WORD_CLEAN;
+  if (weight == 1)
+    return WORD_CORRECTED;
+  if (weight == 3) {
+    for (uint32_t i = 0; i < ECC_DATA_BITS; i++) {
+      if (ecc_column(i) == syndrome) {
+        *data ^= 1ULL << i;
+        break;
+      }
+    }
+    return WORD_CORRECTED;
+  }
+  return WORD_UNCORRECTABLE;
+}
+
+/*
+ * Checks the stored record and writes the corrected plain record. The
+ * corrected words of an uncorrectable row are counted too, because the
+ * counter counts every checked word.
+ */
+static ecc_outcome_t ecc_decode(const uint8_t *stored, uint32_t dim, uint8_t *plain)
+{
+  uint32_t      length = 4 + dim / 2;
+  ecc_outcome_t outcome = {0, 0};
+
+  for (uint32_t w = 0; ECC_WORD_DATA * w < length; w++) {
+    uint64_t data;
+    uint32_t result = ecc_decode_word(&stored[8 * w], ECC_WORD_DATA * w, length, &data);
+
+    if (result == WORD_CORRECTED)
+      outcome.corrected++;
+    else if (result == WORD_UNCORRECTABLE)
+      outcome.uncorrectable = 1;
+    for (uint32_t k = 0; k < ECC_WORD_DATA && ECC_WORD_DATA * w + k < length; k++)
+      plain[ECC_WORD_DATA * w + k] = (uint8_t)(data >> (8 * k));
+  }
+  return outcome;
+}
+
+// ============================================================================
 // Memories, tables and errors
 // ============================================================================
 void evn_model_reset(void)
@@ -345,12 +512,35 @@ void evn_model_reset(void)
   memset(tables, 0, sizeof(tables));
   job_clear();
   bag_begin(0);
+  evn_model_ecc_clear();
 }
 
 void evn_model_engine_reset(void)
 {
   memory_clear(&dev_memory);
   memset(tables, 0, sizeof(tables));
+  evn_model_ecc_clear();
+}
+
+void evn_model_ecc_clear(void)
+{
+  ecc_corrected = 0;
+  ecc_uncorrected = 0;
+}
+
+static uint32_t saturate32(uint64_t value)
+{
+  return value > 0xFFFFFFFFull ? 0xFFFFFFFFu : (uint32_t)value;
+}
+
+uint32_t evn_model_ecc_corrected(void)
+{
+  return saturate32(ecc_corrected);
+}
+
+uint32_t evn_model_ecc_uncorrected(void)
+{
+  return saturate32(ecc_uncorrected);
 }
 
 static uint32_t log2_floor(uint32_t value)
@@ -406,6 +596,13 @@ uint8_t evn_model_dev_read8(unsigned long long byte_addr)
   return memory_read(&dev_memory, byte_addr & dev_mask);
 }
 
+void evn_model_dev_flip(unsigned long long byte_addr, uint32_t bit)
+{
+  uint64_t addr = byte_addr & dev_mask;
+
+  memory_write(&dev_memory, addr, memory_read(&dev_memory, addr) ^ (uint8_t)(1u << (bit & 7)));
+}
+
 void evn_model_set_table(uint32_t id, unsigned long long base_bytes, uint32_t rows, uint32_t dim,
                          uint32_t stride_units)
 {
@@ -415,11 +612,18 @@ void evn_model_set_table(uint32_t id, unsigned long long base_bytes, uint32_t ro
   tables[id].rows = rows;
   tables[id].dim = dim;
   tables[id].stride = stride_units;
+  tables[id].ecc = 0;
+}
+
+void evn_model_set_table_ecc(uint32_t id, uint32_t ecc)
+{
+  if (id < TABLES)
+    tables[id].ecc = ecc ? 1 : 0;
 }
 
 static int table_valid(const table_t *table)
 {
-  uint32_t bursts = (4 + table->dim / 2 + 31) / 32;
+  uint32_t bursts = evn_model_record_bursts(table->dim, table->ecc);
 
   return table->rows != 0 && table->dim >= 32 && table->dim <= DIM_MAX &&
          table->dim % 32 == 0 && table->stride >= bursts;
@@ -461,25 +665,59 @@ static void job_abort(uint32_t status, uint32_t position)
   job.abort_pos = position;
 }
 
-static void pool_row(const table_t *table, uint32_t index, uint16_t weight)
+/* Plain record of a row, checked first on a table with ECC */
+static ecc_outcome_t read_record(const table_t *table, uint32_t index, uint8_t *record)
 {
-  uint64_t addr = table->base + (uint64_t)index * table->stride * 32;
-  uint8_t record[4 + DIM_MAX / 2];
+  uint64_t      addr = table->base + (uint64_t)index * table->stride * 32;
+  uint8_t       stored[ECC_RECORD_MAX];
+  uint32_t      length = 4 + table->dim / 2;
+  ecc_outcome_t outcome = {0, 0};
+
+  if (!table->ecc) {
+    for (uint32_t i = 0; i < length; i++)
+      record[i] = memory_read(&dev_memory, (addr + i) & dev_mask);
+    return outcome;
+  }
+  for (uint32_t i = 0; i < evn_model_record_bursts(table->dim, 1) * 32; i++)
+    stored[i] = memory_read(&dev_memory, (addr + i) & dev_mask);
+  return ecc_decode(stored, table->dim, record);
+}
+
+static void pool_record(const table_t *table, const uint8_t *record, uint16_t weight)
+{
   uint8_t nibble[DIM_MAX];
 
-  for (uint32_t i = 0; i < 4 + table->dim / 2; i++)
-    record[i] = memory_read(&dev_memory, (addr + i) & dev_mask);
   for (uint32_t i = 0; i < table->dim; i++)
     nibble[i] = (record[4 + i / 2] >> (4 * (i % 2))) & 0xF;
   bag_row(weight, (uint16_t)(record[0] | record[1] << 8), (uint16_t)(record[2] | record[3] << 8),
           nibble);
 }
 
+uint32_t evn_model_row_outcome(uint32_t id, uint32_t index)
+{
+  uint8_t       record[4 + DIM_MAX / 2];
+  ecc_outcome_t outcome;
+
+  if (id >= TABLES || !tables[id].ecc || tables[id].dim > DIM_MAX)
+    return 0;
+  outcome = read_record(&tables[id], index, record);
+  return (outcome.uncorrectable ? 1u << 31 : 0) | outcome.corrected;
+}
+
+static void skip_position(uint32_t position)
+{
+  if (job.skips == 0)
+    job.first_skip = position;
+  job.skips++;
+}
+
 /*
  * Errors are taken in bag order. Within a bag the bounds come first (an offset
  * read error, then a decreasing or over-long bag), then the positions in order
- * (index read error, weight read error, range check). Skips are counted for
- * positions before the abort position, the aborted bag included.
+ * (index read error, weight read error, range check, ECC check). Skips are
+ * counted for positions before the abort position, the aborted bag included.
+ * Every row read is checked and counted, up to an uncorrectable row that
+ * aborts the job.
  */
 static void job_bags(const table_t *table, uint32_t bags, uint64_t offsets, uint64_t indices,
                      uint64_t weights, int weighted, int abort_policy)
@@ -504,6 +742,8 @@ static void job_bags(const table_t *table, uint32_t bags, uint64_t offsets, uint
       uint64_t index_addr = indices + 4ULL * p;
       uint64_t weight_addr = weights + 2ULL * p;
       uint32_t index;
+      uint8_t  record[4 + DIM_MAX / 2];
+      ecc_outcome_t outcome;
 
       if (beat_range_has(&host_read_errors, index_addr, 4) ||
           (weighted && beat_range_has(&host_read_errors, weight_addr, 2))) {
@@ -516,15 +756,28 @@ static void job_bags(const table_t *table, uint32_t bags, uint64_t offsets, uint
           job_abort(ST_ABORT_INDEX, p);
           return;
         }
-        if (job.skips == 0)
-          job.first_skip = p;
-        job.skips++;
+        skip_position(p);
         continue;
       }
-      pool_row(table, index,
-               weighted ? (uint16_t)(memory_read(&host_memory, weight_addr) |
-                                     memory_read(&host_memory, weight_addr + 1) << 8)
-                        : FP16_ONE);
+
+      outcome = read_record(table, index, record);
+      if (table->ecc) {
+        ecc_corrected += outcome.corrected;
+        ecc_uncorrected += outcome.uncorrectable;
+      }
+      if (outcome.uncorrectable) {
+        if (abort_policy) {
+          job_abort(ST_ABORT_ECC, p);
+          return;
+        }
+        skip_position(p);
+        job.ecc_skips++;
+        continue;
+      }
+      pool_record(table, record,
+                  weighted ? (uint16_t)(memory_read(&host_memory, weight_addr) |
+                                        memory_read(&host_memory, weight_addr + 1) << 8)
+                           : FP16_ONE);
     }
     job_store_bag();
   }
@@ -588,7 +841,8 @@ uint32_t evn_model_cpl(uint32_t word)
 {
   switch (word) {
   case 0:
-    return job.status | (job.skips ? 1u << 8 : 0) | (job.write_error ? 1u << 9 : 0);
+    return job.status | (job.skips ? 1u << 8 : 0) | (job.write_error ? 1u << 9 : 0) |
+           (job.ecc_skips ? 1u << 10 : 0);
   case 1:
     return job.tag;
   case 2:

@@ -31,6 +31,19 @@ void     evn_model_dev_write(unsigned long long byte_addr, const svBitVecVal *da
 uint8_t  evn_model_dev_read8(unsigned long long byte_addr);
 void     evn_model_set_table(uint32_t id, unsigned long long base_bytes, uint32_t rows, uint32_t dim,
                              uint32_t stride_units);
+void     evn_model_set_table_ecc(uint32_t id, uint32_t ecc);
+void     evn_model_dev_flip(unsigned long long byte_addr, uint32_t bit);
+
+// ============================================================================
+// ECC records and counters
+// ============================================================================
+uint8_t  evn_model_ecc_check_byte(unsigned long long data);
+uint32_t evn_model_record_bursts(uint32_t dim, uint32_t ecc);
+void     evn_model_ecc_encode(uint32_t dim, const svBitVecVal *plain, svBitVecVal *stored);
+uint32_t evn_model_row_outcome(uint32_t id, uint32_t index);
+void     evn_model_ecc_clear(void);
+uint32_t evn_model_ecc_corrected(void);
+uint32_t evn_model_ecc_uncorrected(void);
 
 // ============================================================================
 // Jobs

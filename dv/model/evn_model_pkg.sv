@@ -33,6 +33,35 @@ package evn_model_pkg;
     int unsigned dim,
     int unsigned stride_units
   );
+  import "DPI-C" function void evn_model_set_table_ecc(
+    int unsigned id,
+    int unsigned ecc
+  );
+  import "DPI-C" function void evn_model_dev_flip(
+    longint unsigned byte_addr,
+    int unsigned bit_index
+  );
+
+  // ==========================================================================
+  // ECC records and counters
+  // ==========================================================================
+  import "DPI-C" function byte unsigned evn_model_ecc_check_byte(longint unsigned data);
+  import "DPI-C" function int unsigned evn_model_record_bursts(
+    int unsigned dim,
+    int unsigned ecc
+  );
+  import "DPI-C" function void evn_model_ecc_encode(
+    int unsigned dim,
+    input bit [2559:0] plain,
+    output bit [2559:0] stored
+  );
+  import "DPI-C" function int unsigned evn_model_row_outcome(
+    int unsigned id,
+    int unsigned index
+  );
+  import "DPI-C" function void evn_model_ecc_clear();
+  import "DPI-C" function int unsigned evn_model_ecc_corrected();
+  import "DPI-C" function int unsigned evn_model_ecc_uncorrected();
 
   // ==========================================================================
   // Jobs
