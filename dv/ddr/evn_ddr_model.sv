@@ -148,6 +148,14 @@ module evn_ddr_model
     memory[memory_key(flat_bank(bg, ba), row, col)] = data;
   endfunction
 
+  // Inverts the stored bits set in bits, for tests of the record check
+  function automatic void flip(logic [BG_W-1:0] bg, logic [BA_W-1:0] ba, logic [ROW_W-1:0] row,
+                               logic [COL_W-1:0] col, logic [LINE_W-1:0] bits);
+    longint unsigned key;
+    key = memory_key(flat_bank(bg, ba), row, col);
+    memory[key] = (memory.exists(key) ? memory[key] : '0) ^ bits;
+  endfunction
+
   // ==========================================================================
   // Helpers
   // ==========================================================================
