@@ -12,6 +12,7 @@ class table_info;
   int unsigned     dim;
   int unsigned     stride;
   int unsigned     bursts;
+  bit              ecc;
 endclass
 
 class job_spec;
@@ -73,6 +74,8 @@ int unsigned ddr_early_commands[NUM_CHANNELS];
 longint unsigned release_cycle;
 longint unsigned release_host_reads;
 longint unsigned release_host_writes;
+longint unsigned window_beats_done;
+logic [31:0] mask_shadow[6];
 
 // ==========================================================================
 // Timing table reset values, in tCK
@@ -134,6 +137,9 @@ task automatic reg_write(logic [15:0] addr, logic [31:0] data);
   u_axil.write(addr, data, ok);
   if (!ok && !reset_expected) fail($sformatf("register write 0x%04h cut off by reset", addr));
   if (addr == REG_INT_ENABLE) int_enable_shadow = (data[2:0] != 3'b000);
+  if (ok && addr >= REG_MASK_CH0 && addr <= REG_MASK_BA1 && addr[1:0] == 2'b00)
+    mask_shadow[(addr-REG_MASK_CH0)/4] = data & 32'h1_ffff;
+  if (ok && addr == REG_CTRL && data[CTRL_CLEAR]) evn_model_ecc_clear();
 endtask
 
 task automatic reg_read(logic [15:0] addr, output logic [31:0] data);
@@ -254,6 +260,7 @@ function automatic void mirror_window();
       for (int i = 0; i <= b.len; i++) begin
         evn_model_dev_write((b.addr & ~64'h1f) + 32 * i, b.data[i], b.strb[i]);
       end
+      window_beats_done += b.len + 1;
     end
   end
 endfunction
@@ -288,17 +295,19 @@ endfunction
 // ==========================================================================
 // Row records
 // ==========================================================================
-function automatic int unsigned record_burst_count(int unsigned dim);
-  return (4 + dim / 2 + 31) / 32;
+function automatic int unsigned record_burst_count(int unsigned dim, bit ecc = 1'b0);
+  return ecc ? (4 + dim / 2 + 27) / 28 : (4 + dim / 2 + 31) / 32;
 endfunction
 
 function automatic void random_record(int unsigned dim, ref byte unsigned bytes[],
                                       input int unsigned exp_low = 11,
-                                      input int unsigned exp_high = 17);
+                                      input int unsigned exp_high = 17, input bit ecc = 1'b0);
   logic [15:0] scale;
   logic [15:0] bias;
   int unsigned size;
-  size = record_burst_count(dim) * 32;
+  bit [2559:0] plain;
+  bit [2559:0] stored;
+  size = record_burst_count(dim, ecc) * 32;
   bytes = new[size];
   scale = rand_fp16(exp_low, exp_high);
   bias = rand_fp16(exp_low, exp_high);
@@ -307,6 +316,13 @@ function automatic void random_record(int unsigned dim, ref byte unsigned bytes[
   bytes[2] = bias[7:0];
   bytes[3] = bias[15:8];
   for (int i = 4; i < size; i++) bytes[i] = $urandom;
+
+  // The unused bytes of the last word and the padding words keep their junk
+  if (ecc) begin
+    for (int i = 0; i < size; i++) plain[8*i+:8] = bytes[i];
+    evn_model_ecc_encode(dim, plain, stored);
+    for (int i = 0; i < size; i++) bytes[i] = stored[8*i+:8];
+  end
 endfunction
 
 // Loads records through the window, every row when rows is empty. Passes
@@ -325,7 +341,7 @@ task automatic load_table(table_info t, int unsigned rows[$], int unsigned max_l
     list = rows;
   end
   foreach (list[n]) begin
-    random_record(t.dim, bytes);
+    random_record(t.dim, bytes, 11, 17, t.ecc);
     for (int k = 0; k < t.bursts; k++) begin
       logic [255:0] beat;
       for (int i = 0; i < 32; i++) beat[8*i+:8] = bytes[32*k+i];
@@ -360,19 +376,22 @@ task automatic program_table(table_info t);
   reg_write(reg_base + TABLE_BASE_LO, t.base[31:0] & ~32'h1f);
   reg_write(reg_base + TABLE_BASE_HI, 32'(t.base[33:32]));
   reg_write(reg_base + TABLE_ROWS, t.rows);
-  reg_write(reg_base + TABLE_GEOM, (t.stride << GEOM_STRIDE_LSB) | t.dim);
+  reg_write(reg_base + TABLE_GEOM,
+            (32'(t.ecc) << GEOM_ECC_BIT) | (t.stride << GEOM_STRIDE_LSB) | t.dim);
   evn_model_set_table(t.id, t.base, t.rows, t.dim, t.stride);
+  evn_model_set_table_ecc(t.id, t.ecc);
 endtask
 
 function automatic table_info new_table(int unsigned id, longint unsigned base, int unsigned rows,
-                                        int unsigned dim, int unsigned stride = 0);
+                                        int unsigned dim, int unsigned stride = 0, bit ecc = 1'b0);
   table_info t;
   t          = new();
   t.id       = id;
   t.base     = base;
   t.rows     = rows;
   t.dim      = dim;
-  t.bursts   = record_burst_count(dim);
+  t.ecc      = ecc;
+  t.bursts   = record_burst_count(dim, ecc);
   t.stride   = (stride == 0) ? t.bursts : stride;
   tables[id] = t;
   return t;
@@ -380,14 +399,141 @@ endfunction
 
 task automatic add_table(int unsigned id, longint unsigned base, int unsigned rows,
                          int unsigned dim, int unsigned stride = 0, int unsigned max_len = 16,
-                         int unsigned passes = 1);
+                         int unsigned passes = 1, bit ecc = 1'b0);
   table_info   t;
   int unsigned every_row[$];
-  t = new_table(id, base, rows, dim, stride);
+  t = new_table(id, base, rows, dim, stride, ecc);
   load_table(t, every_row, max_len, passes);
   program_table(t);
-  $display("cycle %0d: table %0d loaded, %0d rows, D %0d, stride %0d", cycle, id, rows, dim,
-           t.stride);
+  $display("cycle %0d: table %0d loaded, %0d rows, D %0d, stride %0d%s", cycle, id, rows, dim,
+           t.stride, ecc ? ", ECC" : "");
+endtask
+
+// ==========================================================================
+// Stored bit flips
+// ==========================================================================
+// Flips go into the device models directly, never through the window, and
+// into the reference model, which then computes results from the flipped
+// bytes. The channel, bank group and bank bits follow the address map with
+// the masks last written.
+typedef struct {
+  longint unsigned   addr;
+  logic [BG_W-1:0]   bg;
+  logic [BA_W-1:0]   ba;
+  logic [ROW_W-1:0]  row;
+  logic [COL_W-1:0]  col;
+  logic [LINE_W-1:0] bits;
+} flip_line_t;
+
+flip_line_t flip_q[NUM_CHANNELS][$];
+
+function automatic int unsigned log2_of(int unsigned value);
+  int unsigned bits;
+  bits = 0;
+  while ((1 << bits) < value) bits++;
+  return bits;
+endfunction
+
+function automatic void flip_place(longint unsigned addr, output int unsigned channel,
+                                   output flip_line_t line);
+  longint unsigned       burst;
+  int unsigned           ch_bits;
+  int unsigned           ba_bits;
+  logic            [1:0] ch_field;
+  logic            [1:0] bg_field;
+  logic            [1:0] ba_field;
+  ch_bits   = log2_of(NUM_CHANNELS);
+  ba_bits   = log2_of(NUM_BANKS / NUM_BANK_GROUPS);
+  burst     = addr >> 5;
+  line.addr = addr & ~64'h1f;
+  line.col  = burst[COL_W-1:0];
+  burst     = burst >> COL_W;
+  ch_field  = 2'(burst & ((1 << ch_bits) - 1));
+  burst     = burst >> ch_bits;
+  bg_field  = 2'(burst & 3);
+  burst     = burst >> 2;
+  ba_field  = 2'(burst & ((1 << ba_bits) - 1));
+  burst     = burst >> ba_bits;
+  line.row  = burst[ROW_W-1:0];
+  for (int i = 0; i < 2; i++) begin
+    ch_field[i] ^= ^(32'(line.row) & mask_shadow[i]);
+    bg_field[i] ^= ^(32'(line.row) & mask_shadow[2+i]);
+    ba_field[i] ^= ^(32'(line.row) & mask_shadow[4+i]);
+  end
+  channel = int'(ch_field) & ((1 << ch_bits) - 1);
+  line.bg = bg_field;
+  line.ba = BA_W'(int'(ba_field) & ((1 << ba_bits) - 1));
+endfunction
+
+// Waits until every window beat answered so far has been written to DRAM,
+// so that a flip is not overwritten by a write still queued.
+task automatic wait_window_landed(int unsigned timeout = 20_000);
+  longint unsigned start;
+  longint unsigned written;
+  u_win.wait_idle();
+  mirror_window();
+  start = cycle;
+  do begin
+    @(posedge clk);
+    written = 0;
+    foreach (ddr_writes[c]) written += ddr_writes[c];
+  end while (written < window_beats_done && cycle - start < timeout);
+  if (written < window_beats_done)
+    fail($sformatf(
+         "%0d window beats answered, %0d written to DRAM after %0d cycles",
+         window_beats_done,
+         written,
+         timeout
+         ));
+  wait_cycles(4);
+endtask
+
+// Inverts the set bits of the burst at a device byte address
+task automatic flip_stored_bits(longint unsigned addr, logic [LINE_W-1:0] bits);
+  flip_line_t  line;
+  int unsigned channel;
+  flip_place(addr, channel, line);
+  line.bits = bits;
+  flip_q[channel].push_back(line);
+  for (int i = 0; i < LINE_W; i++) begin
+    if (bits[i]) evn_model_dev_flip(line.addr + i / 8, i % 8);
+  end
+  while (flip_q[channel].size() > 0) @(posedge clk);
+endtask
+
+// Bit 0 to 63 of word w of a stored record, with 56 to 63 the check byte
+task automatic flip_word_bit(table_info t, int unsigned row, int unsigned word,
+                             int unsigned bit_index);
+  longint unsigned addr;
+  logic [LINE_W-1:0] bits;
+  addr = t.base + 32 * longint'(row) * t.stride + 8 * word + bit_index / 8;
+  bits = '0;
+  bits[8*(addr%32)+bit_index%8] = 1'b1;
+  flip_stored_bits(addr, bits);
+endtask
+
+// Outcome of a row in the reference model: uncorrectable, or the count of
+// corrected words
+function automatic bit row_uncorrectable(table_info t, int unsigned row);
+  return evn_model_row_outcome(t.id, row) >> 31;
+endfunction
+
+function automatic int unsigned row_corrected_words(table_info t, int unsigned row);
+  return evn_model_row_outcome(t.id, row) & 32'h7fff_ffff;
+endfunction
+
+// Both counters against the model, once every job has been checked
+task automatic check_ecc_counters();
+  logic [31:0] corrected;
+  logic [31:0] uncorrectable;
+  reg_read(REG_ECC_CORRECTED, corrected);
+  reg_read(REG_ECC_UNCORRECTED, uncorrectable);
+  if (corrected !== evn_model_ecc_corrected())
+    fail($sformatf("ECC_CORRECTED reads %0d, model %0d", corrected, evn_model_ecc_corrected()));
+  if (uncorrectable !== evn_model_ecc_uncorrected())
+    fail($sformatf(
+         "ECC_UNCORRECTED reads %0d, model %0d", uncorrectable, evn_model_ecc_uncorrected()));
+  $display("ECC counters: %0d words corrected, %0d rows uncorrectable", corrected, uncorrectable);
 endtask
 
 // ==========================================================================
@@ -399,6 +545,8 @@ task automatic assert_reset(int unsigned cycles);
   @(negedge clk);
   rst_n             = 1'b0;
   int_enable_shadow = 1'b0;
+  window_beats_done = 0;
+  foreach (mask_shadow[i]) mask_shadow[i] = '0;
   repeat (cycles) @(negedge clk);
 endtask
 

@@ -544,6 +544,34 @@ module tb_top
     end
   end
 
+  // ==========================================================================
+  // Stored bit flips
+  // ==========================================================================
+  // The burst must hold the reference model's bytes once flipped, which
+  // also checks the address map used to place the flip.
+  for (genvar c = 0; c < NUM_CHANNELS; c++) begin : g_flip
+    always @(posedge clk) begin
+      while (flip_q[c].size() > 0) begin
+        flip_line_t              line;
+        logic       [LINE_W-1:0] stored;
+        logic       [LINE_W-1:0] expected;
+        line   = flip_q[c].pop_front();
+        stored = g_chan[c].u_ddr.peek(line.bg, line.ba, line.row, line.col);
+        for (int i = 0; i < LINE_BYTES; i++) expected[8*i+:8] = evn_model_dev_read8(line.addr + i);
+        if ((stored ^ line.bits) !== expected) begin
+          fail($sformatf(
+               "flip at 0x%0h: channel %0d holds 0x%0h, the model 0x%0h",
+               line.addr,
+               c,
+               stored,
+               expected ^ line.bits
+               ));
+        end
+        g_chan[c].u_ddr.flip(line.bg, line.ba, line.row, line.col, line.bits);
+      end
+    end
+  end
+
   // The gap tests' probes read the channel ports, which a netlist renames
 `ifndef EVN_GATES
   for (genvar c = 0; c < NUM_CHANNELS; c++) begin : g_gap_probe
