@@ -494,6 +494,7 @@ module tb_top
   `include "tb_tests_deadline.sv"
   `include "tb_tests_review.sv"
   `include "tb_tests_entry.sv"
+  `include "tb_tests_ecc.sv"
   `include "tb_cover.sv"
 
   // ==========================================================================
@@ -669,6 +670,13 @@ module tb_top
   `define TB_TEST_race_old
   `define TB_TEST_entry_window
   `define TB_TEST_low_limits
+  `define TB_TEST_ecc_single_bit
+  `define TB_TEST_ecc_double_bit
+  `define TB_TEST_ecc_unused_bytes
+  `define TB_TEST_ecc_mixed_tables
+  `define TB_TEST_ecc_dims
+  `define TB_TEST_ecc_long_bag
+  `define TB_TEST_ecc_reset
   `define TB_TEST_others
 `endif
 
@@ -993,6 +1001,55 @@ module tb_top
     end
 `endif
 
+`ifdef TB_TEST_ecc_single_bit
+  initial
+    if (selected_test() == "ecc_single_bit") begin
+      test_ecc_single_bit();
+      finish_test();
+    end
+`endif
+`ifdef TB_TEST_ecc_double_bit
+  initial
+    if (selected_test() == "ecc_double_bit") begin
+      test_ecc_double_bit();
+      finish_test();
+    end
+`endif
+`ifdef TB_TEST_ecc_unused_bytes
+  initial
+    if (selected_test() == "ecc_unused_bytes") begin
+      test_ecc_unused_bytes();
+      finish_test();
+    end
+`endif
+`ifdef TB_TEST_ecc_mixed_tables
+  initial
+    if (selected_test() == "ecc_mixed_tables") begin
+      test_ecc_mixed_tables();
+      finish_test();
+    end
+`endif
+`ifdef TB_TEST_ecc_dims
+  initial
+    if (selected_test() == "ecc_dims") begin
+      test_ecc_dims();
+      finish_test();
+    end
+`endif
+`ifdef TB_TEST_ecc_long_bag
+  initial
+    if (selected_test() == "ecc_long_bag") begin
+      test_ecc_long_bag();
+      finish_test();
+    end
+`endif
+`ifdef TB_TEST_ecc_reset
+  initial
+    if (selected_test() == "ecc_reset") begin
+      test_ecc_reset();
+      finish_test();
+    end
+`endif
 `ifdef TB_TEST_others
   initial
     if (!(selected_test() inside {
@@ -1034,7 +1091,14 @@ module tb_top
       "drain_rate",
       "race_old",
       "entry_window",
-      "low_limits"
+      "low_limits",
+      "ecc_single_bit",
+      "ecc_double_bit",
+      "ecc_unused_bytes",
+      "ecc_mixed_tables",
+      "ecc_dims",
+      "ecc_long_bag",
+      "ecc_reset"
   })) begin
       run_review_test(selected_test());
       finish_test();
