@@ -641,6 +641,28 @@ module tb_ddr #(
             "peek bg %0d ba %0d row %h col %0d", r.bg, r.ba, r.other_row, r.col));
     end
 
+    // Bit flips, then flipped back
+    for (int bank = 0; bank < NUM_BANKS; bank++) begin
+      bank_result_t              r;
+      logic         [LINE_W-1:0] bits;
+      r    = results[bank];
+      bits = {8{$urandom}};
+      ddr.flip(r.bg, r.ba, r.row, r.col, bits);
+      check(ddr.peek(r.bg, r.ba, r.row, r.col) === (r.merged ^ bits), $sformatf(
+            "flip bg %0d ba %0d row %h col %0d: stored bits not inverted", r.bg, r.ba, r.row, r.col
+            ));
+      check(ddr.peek(r.bg, r.ba, r.row, r.other_col) === r.second, $sformatf(
+            "flip bg %0d ba %0d row %h col %0d changed another burst", r.bg, r.ba, r.row, r.col));
+      ddr.flip(r.bg, r.ba, r.row, r.col, bits);
+      check(ddr.peek(r.bg, r.ba, r.row, r.col) === r.merged, $sformatf(
+            "flip bg %0d ba %0d row %h col %0d: second flip did not restore it",
+            r.bg,
+            r.ba,
+            r.row,
+            r.col
+            ));
+    end
+
     // Counters against the commands on the pins
     count_act = 4 * NUM_BANKS + NUM_BANK_GROUPS + 2;
     count_rd  = 5 * NUM_BANKS + 2 * NUM_BANK_GROUPS + 1;
