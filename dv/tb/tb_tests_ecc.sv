@@ -435,10 +435,11 @@ endtask
 // ==========================================================================
 // Reset with rows in the check stage
 // ==========================================================================
-// Reset comes once the first vectors have been written and more rows are
-// on their way, so rows are between the reorder buffer and pooling. The
-// counters must then read zero, and a job after a full bring-up must match
-// the model.
+// Reset comes a few cycles after a read return, once the first vectors
+// have been written, so rows are on their way from the reorder buffer to
+// pooling. Only the ports show this, the check stage itself is not probed.
+// The counters must then read zero, and a job after a full bring-up must
+// match the model.
 task automatic test_ecc_reset();
   table_info   t;
   int unsigned rows [$];
@@ -461,7 +462,8 @@ task automatic test_ecc_reset();
   run_jobs(specs);
 
   while (u_host.write_bursts < 6) @(posedge clk);
-  wait_cycles($urandom_range(20, 2));
+  do @(posedge clk); while (phy_rd_valid == '0);
+  wait_cycles($urandom_range(12, 2));
   if (jobs_checked != 0) fail("a job completed before the reset, so the stage may have drained");
   monitor_run    = 1'b0;
   reset_expected = 1'b1;
