@@ -69,11 +69,11 @@ module evn_amap
     if (i_job_valid) begin
       slot_base_r[i_job.slot]   <= i_job.table_base;
       slot_stride_r[i_job.slot] <= i_job.stride;
-      slot_bursts_r[i_job.slot] <= record_bursts(i_job.dim);
+      slot_bursts_r[i_job.slot] <= table_bursts(i_job.dim, i_job.ecc);
     end
   end
 
-  // Only the table geometry and the fence bit of a job are used here
+  // Only the table geometry, record format and fence bit of a job are used here
   logic unused_job;
   assign unused_job = ^i_job;
 
@@ -193,7 +193,7 @@ module evn_amap
         if (i_job_valid && (i_job.slot == i_tok[l].slot)) begin
           s0_base_r[l]   <= i_job.table_base;
           s0_stride_r[l] <= i_job.stride;
-          s0_bursts_r[l] <= record_bursts(i_job.dim);
+          s0_bursts_r[l] <= table_bursts(i_job.dim, i_job.ecc);
         end else begin
           s0_base_r[l]   <= slot_base_r[i_tok[l].slot];
           s0_stride_r[l] <= slot_stride_r[i_tok[l].slot];
@@ -395,6 +395,7 @@ module evn_amap
         ord_r[l].line1     <= ROB_LINE_W'(start_line[l][1]);
         ord_r[l].count1    <= head[l].piece[1].count;
         ord_r[l].weight    <= head[l].tok.weight;
+        ord_r[l].skip      <= head[l].tok.skip;
         ord_r[l].bag_first <= head[l].tok.bag_first;
         ord_r[l].bag_last  <= head[l].tok.bag_last;
         ord_r[l].bag_drop  <= head[l].tok.bag_drop;
