@@ -35,12 +35,12 @@ module fv_rob
   // ==========================================================================
   // Unit under proof
   // ==========================================================================
-  logic    [             2:0]      ord_free;
-  logic    [NUM_CHANNELS-1:0][2:0] line_free;
-  logic    [   ROB_PORTS-1:0]      rel_valid;
-  rel_t    [   ROB_PORTS-1:0]      rel;
-  order_t  [             1:0]      ord;
-  rob_wr_t [             0:0]      wr;
+  logic     [             2:0]      ord_free;
+  logic     [NUM_CHANNELS-1:0][2:0] line_free;
+  logic     [   ROB_PORTS-1:0]      rel_valid;
+  rob_rel_t [   ROB_PORTS-1:0]      rel;
+  order_t   [             1:0]      ord;
+  rob_wr_t  [             0:0]      wr;
 
   evn_rob #(
       .NUM_CHANNELS (NUM_CHANNELS),
@@ -153,6 +153,7 @@ module fv_rob
       ord[p].seq          = seq;
       ord[p].weight       = seq;
       ord[p].weight[MARK] = i_track_pick[p];
+      ord[p].skip         = !seq[0];
       ord[p].bag_first    = seq[0];
       ord[p].bag_last     = seq[1];
       ord[p].bag_drop     = seq[2];
@@ -330,11 +331,11 @@ module fv_rob
 
   // pass-through fields follow the sequence number
   function automatic logic fields_match(input logic [TAG_W-1:0] seq, input logic [TAG_W-1:0] weight,
-                                        input logic bag_first, input logic bag_last,
-                                        input logic bag_drop, input logic job_last,
-                                        input logic [SLOT_W-1:0] slot);
-    return weight == seq && bag_first == seq[0] && bag_last == seq[1] && bag_drop == seq[2]
-        && job_last == seq[3] && slot == seq[4:3];
+                                        input logic skip, input logic bag_first,
+                                        input logic bag_last, input logic bag_drop,
+                                        input logic job_last, input logic [SLOT_W-1:0] slot);
+    return weight == seq && skip == !seq[0] && bag_first == seq[0] && bag_last == seq[1]
+        && bag_drop == seq[2] && job_last == seq[3] && slot == seq[4:3];
   endfunction
 
   // The prover marks one token of its choice in the top bit of its weight,
@@ -392,6 +393,7 @@ module fv_rob
         field_bad[j] = !fields_match(
           rel[j].seq[TAG_W-1:0],
           rel[j].weight[TAG_W-1:0],
+          rel[j].skip,
           rel[j].bag_first,
           rel[j].bag_last,
           rel[j].bag_drop,
@@ -510,6 +512,7 @@ module fv_rob
 
   typedef struct packed {
     logic [FP16_W-1:0] weight;
+    logic              skip;
     logic              bag_first;
     logic              bag_last;
     logic              bag_drop;
@@ -533,8 +536,8 @@ module fv_rob
   } window_t;
 
   typedef struct packed {
-    logic [LANES-1:0] valid;
-    rel_t [LANES-1:0] rel;
+    logic [LANES-1:0]     valid;
+    rob_rel_t [LANES-1:0] rel;
   } group_t;
 
   function automatic logic prefix_mask(input logic [LANES-1:0] mask);
@@ -715,6 +718,7 @@ module fv_rob
           fields = fields_match(
             group.rel[j].seq[TAG_W-1:0],
             group.rel[j].weight[TAG_W-1:0],
+            group.rel[j].skip,
             group.rel[j].bag_first,
             group.rel[j].bag_last,
             group.rel[j].bag_drop,
@@ -772,6 +776,7 @@ module fv_rob
       fields = fields_match(
         lane.meta.seq[TAG_W-1:0],
         lane.meta.weight[TAG_W-1:0],
+        lane.meta.skip,
         lane.meta.bag_first,
         lane.meta.bag_last,
         lane.meta.bag_drop,
@@ -850,6 +855,7 @@ module fv_rob
     fields = fields_match(
         lane.meta.seq[TAG_W-1:0],
         lane.meta.weight[TAG_W-1:0],
+        lane.meta.skip,
         lane.meta.bag_first,
         lane.meta.bag_last,
         lane.meta.bag_drop,
@@ -1006,6 +1012,7 @@ module fv_rob
     ok = fields_match(
         entry.seq[TAG_W-1:0],
         entry.weight[TAG_W-1:0],
+        entry.skip,
         entry.bag_first,
         entry.bag_last,
         entry.bag_drop,

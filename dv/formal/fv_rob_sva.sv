@@ -13,17 +13,17 @@ module fv_rob_sva
     parameter int DATA_DEPTH   = 32,
     parameter int STALL_BOUND  = 16
 ) (
-    input logic                            i_clk,
-    input logic                            i_rst_n,
-    input logic    [             1:0]      i_ord_valid,
-    input order_t  [             1:0]      i_ord,
-    input logic    [             2:0]      o_ord_free,
-    input logic    [NUM_CHANNELS-1:0][2:0] o_line_free,
-    input logic    [NUM_CHANNELS-1:0]      i_wr_valid,
-    input rob_wr_t [NUM_CHANNELS-1:0]      i_wr,
-    input logic    [   ROB_PORTS-1:0]      o_rel_valid,
-    input rel_t    [   ROB_PORTS-1:0]      o_rel,
-    input logic                            i_rel_ready
+    input logic                             i_clk,
+    input logic                             i_rst_n,
+    input logic     [             1:0]      i_ord_valid,
+    input order_t   [             1:0]      i_ord,
+    input logic     [             2:0]      o_ord_free,
+    input logic     [NUM_CHANNELS-1:0][2:0] o_line_free,
+    input logic     [NUM_CHANNELS-1:0]      i_wr_valid,
+    input rob_wr_t  [NUM_CHANNELS-1:0]      i_wr,
+    input logic     [   ROB_PORTS-1:0]      o_rel_valid,
+    input rob_rel_t [   ROB_PORTS-1:0]      o_rel,
+    input logic                             i_rel_ready
 );
 
   // ==========================================================================
@@ -45,6 +45,7 @@ module fv_rob_sva
     logic [PART_W-1:0]       line1;
     logic [LANE_COUNT_W-1:0] lanes;
     logic [FP16_W-1:0]       weight;
+    logic                    skip;
     logic                    bag_first;
     logic                    bag_last;
     logic                    bag_drop;
@@ -61,6 +62,7 @@ module fv_rob_sva
     logic [CH_W-1:0]   ch;
     logic [PART_W-1:0] line;
     logic [FP16_W-1:0] weight;
+    logic              skip;
     logic              bag_first;
     logic              bag_last;
     logic              bag_drop;
@@ -87,6 +89,7 @@ module fv_rob_sva
     token.line1     = PART_W'(ord.line1);
     token.lanes     = total;
     token.weight    = ord.weight;
+    token.skip      = ord.skip;
     token.bag_first = ord.bag_first;
     token.bag_last  = ord.bag_last;
     token.bag_drop  = ord.bag_drop;
@@ -150,6 +153,7 @@ module fv_rob_sva
       lane.row_last   = (index == token.lanes - LANE_COUNT_W'(1));
       lane.split      = (token.pieces == 2'd2);
       lane.weight     = token.weight;
+      lane.skip       = token.skip;
       lane.bag_first  = token.bag_first;
       lane.bag_last   = token.bag_last;
       lane.bag_drop   = token.bag_drop;
@@ -313,6 +317,7 @@ module fv_rob_sva
             || o_rel[j].row_first != expect_lane[j].row_first
             || o_rel[j].row_last != expect_lane[j].row_last
             || o_rel[j].weight[TAG_W-1:0] != expect_lane[j].weight[TAG_W-1:0]
+            || o_rel[j].skip != expect_lane[j].skip
             || o_rel[j].bag_first != expect_lane[j].bag_first
             || o_rel[j].bag_last != expect_lane[j].bag_last
             || o_rel[j].bag_drop != expect_lane[j].bag_drop

@@ -12,17 +12,17 @@ module evn_rob
     parameter int ROB_LINES     = 1024,
     parameter int ORDER_ENTRIES = ORDER_DEPTH
 ) (
-    input  logic                            i_clk,
-    input  logic                            i_rst_n,
-    input  logic    [             1:0]      i_ord_valid,
-    input  order_t  [             1:0]      i_ord,
-    output logic    [             2:0]      o_ord_free,
-    output logic    [NUM_CHANNELS-1:0][2:0] o_line_free,
-    input  logic    [NUM_CHANNELS-1:0]      i_wr_valid,
-    input  rob_wr_t [NUM_CHANNELS-1:0]      i_wr,
-    output logic    [   ROB_PORTS-1:0]      o_rel_valid,
-    output rel_t    [   ROB_PORTS-1:0]      o_rel,
-    input  logic                            i_rel_ready
+    input  logic                             i_clk,
+    input  logic                             i_rst_n,
+    input  logic     [             1:0]      i_ord_valid,
+    input  order_t   [             1:0]      i_ord,
+    output logic     [             2:0]      o_ord_free,
+    output logic     [NUM_CHANNELS-1:0][2:0] o_line_free,
+    input  logic     [NUM_CHANNELS-1:0]      i_wr_valid,
+    input  rob_wr_t  [NUM_CHANNELS-1:0]      i_wr,
+    output logic     [   ROB_PORTS-1:0]      o_rel_valid,
+    output rob_rel_t [   ROB_PORTS-1:0]      o_rel,
+    input  logic                             i_rel_ready
 );
 
   // ==========================================================================
@@ -57,6 +57,7 @@ module evn_rob
   // ==========================================================================
   typedef struct packed {
     logic [FP16_W-1:0] weight;
+    logic              skip;
     logic              bag_first;
     logic              bag_last;
     logic              bag_drop;
@@ -80,8 +81,8 @@ module evn_rob
   } lane_t;
 
   typedef struct packed {
-    logic [LANES-1:0] valid;
-    rel_t [LANES-1:0] rel;
+    logic [LANES-1:0]     valid;
+    rob_rel_t [LANES-1:0] rel;
   } group_t;
 
   localparam int ORD_W = $bits(order_t);
@@ -308,6 +309,7 @@ module evn_rob
         lane.row_first      = (index == '0);
         lane.row_last       = (index == head.lanes - TOK_LANES_W'(1));
         lane.meta.weight    = head.ord.weight;
+        lane.meta.skip      = head.ord.skip;
         lane.meta.bag_first = head.ord.bag_first;
         lane.meta.bag_last  = head.ord.bag_last;
         lane.meta.bag_drop  = head.ord.bag_drop;
@@ -580,13 +582,14 @@ module evn_rob
   always_comb begin
     group_in.valid = read_mask_r;
     for (int j = 0; j < LANES; j++) begin
-      lane_t lane;
-      rel_t  rel;
+      lane_t    lane;
+      rob_rel_t rel;
       lane          = read_lane_r[j];
       rel.has_line  = lane.has_line;
       rel.row_first = lane.row_first;
       rel.row_last  = lane.row_last;
       rel.weight    = lane.meta.weight;
+      rel.skip      = lane.meta.skip;
       rel.bag_first = lane.meta.bag_first;
       rel.bag_last  = lane.meta.bag_last;
       rel.bag_drop  = lane.meta.bag_drop;

@@ -37,17 +37,17 @@ module tb_rob #(
   // ==========================================================================
   // Clock, reset and DUT
   // ==========================================================================
-  logic                            clk = 1'b0;
-  logic                            rst_n;
-  logic    [             1:0]      ord_valid;
-  order_t  [             1:0]      ord;
-  logic    [             2:0]      ord_free;
-  logic    [NUM_CHANNELS-1:0][2:0] line_free;
-  logic    [NUM_CHANNELS-1:0]      wr_valid;
-  rob_wr_t [NUM_CHANNELS-1:0]      wr;
-  logic    [   ROB_PORTS-1:0]      rel_valid;
-  rel_t    [   ROB_PORTS-1:0]      rel;
-  logic                            rel_ready;
+  logic                             clk = 1'b0;
+  logic                             rst_n;
+  logic     [             1:0]      ord_valid;
+  order_t   [             1:0]      ord;
+  logic     [             2:0]      ord_free;
+  logic     [NUM_CHANNELS-1:0][2:0] line_free;
+  logic     [NUM_CHANNELS-1:0]      wr_valid;
+  rob_wr_t  [NUM_CHANNELS-1:0]      wr;
+  logic     [   ROB_PORTS-1:0]      rel_valid;
+  rob_rel_t [   ROB_PORTS-1:0]      rel;
+  logic                             rel_ready;
 
   always #5 clk = ~clk;
 
@@ -96,6 +96,8 @@ module tb_rob #(
   int                       errors;
   longint                   lanes_checked;
   longint                   entries_pushed;
+  longint                   longest_rows;
+  int                       skip_seed;
 
   bit                       measuring;
   longint                   lanes_released;
@@ -117,6 +119,9 @@ module tb_rob #(
 
     entry           = '0;
     entry.weight    = 16'($urandom);
+    // The skip bit draws from a stream of its own, so that the other fields
+    // and the write order stay as they were before it was added.
+    entry.skip      = ($random(skip_seed) % 4 == 0);
     entry.bag_first = 1'($urandom_range(0, 1));
     entry.bag_last  = 1'($urandom_range(0, 1));
     entry.bag_drop  = ($urandom_range(0, 9) == 0);
@@ -172,6 +177,7 @@ module tb_rob #(
     seq_counter++;
 
     total = int'(entry.count0) + (entry.pieces > 1 ? int'(entry.count1) : 0);
+    if (entry.pieces != 0 && total == MAX_REC_BURSTS) longest_rows++;
     if (entry.pieces == 0) begin
       lane = '{
           entry: entry,
@@ -212,7 +218,7 @@ module tb_rob #(
   // ==========================================================================
   // Release check
   // ==========================================================================
-  function automatic void check_lane(rel_t seen);
+  function automatic void check_lane(rob_rel_t seen);
     lane_t              expected;
     logic  [LINE_W-1:0] data;
 
@@ -225,6 +231,7 @@ module tb_rob #(
     lanes_checked++;
 
     if (seen.has_line !== expected.has_line || seen.weight !== expected.entry.weight ||
+        seen.skip !== expected.entry.skip ||
         seen.bag_first !== expected.entry.bag_first || seen.bag_last !== expected.entry.bag_last ||
         seen.bag_drop !== expected.entry.bag_drop || seen.job_last !== expected.entry.job_last ||
         seen.slot !== expected.entry.slot || seen.seq !== expected.entry.seq ||
@@ -232,11 +239,12 @@ module tb_rob #(
                                seen.row_last !== expected.row_last))) begin
       errors++;
       $error(
-          "lane %0d (seq %0d): seen has_line %0b first %0b last %0b seq %0d flags %b%b%b%b, expected %0b %0b %0b %0d %b%b%b%b",
+          "lane %0d (seq %0d): seen has_line %0b first %0b last %0b seq %0d flags %b%b%b%b%b, expected %0b %0b %0b %0d %b%b%b%b%b",
           lanes_checked, expected.entry.seq, seen.has_line, seen.row_first, seen.row_last,
-          seen.seq, seen.bag_first, seen.bag_last, seen.bag_drop, seen.job_last, expected.has_line,
-          expected.row_first, expected.row_last, expected.entry.seq, expected.entry.bag_first,
-          expected.entry.bag_last, expected.entry.bag_drop, expected.entry.job_last);
+          seen.seq, seen.skip, seen.bag_first, seen.bag_last, seen.bag_drop, seen.job_last,
+          expected.has_line, expected.row_first, expected.row_last, expected.entry.seq,
+          expected.entry.skip, expected.entry.bag_first, expected.entry.bag_last,
+          expected.entry.bag_drop, expected.entry.job_last);
     end
 
     if (expected.has_line) begin
@@ -417,7 +425,10 @@ module tb_rob #(
   endtask
 
   // The lanes offered while stalled are held and the release pipeline then
-  // refills, so the rate is taken from the fourth release cycle on.
+  // refills, so the rate is taken from the fourth release cycle on. The last
+  // cycle holds what is left of the backlog, up to three lanes, and is left
+  // out too, because a backlog of a few hundred lines would otherwise miss
+  // the margin by that remainder alone.
   task automatic backlog_rate();
     real    rate;
     longint quiet;
@@ -440,15 +451,15 @@ module tb_rob #(
     ready_pct = 100;
     while (expect_q.size() > 0) @(negedge clk);
     measuring = 1'b0;
-    if (release_lanes.size() < 4) begin
+    if (release_lanes.size() < 5) begin
       errors++;
       $error("backlog release took %0d cycles", release_lanes.size());
     end else begin
       lanes = 0;
-      for (int i = 3; i < release_lanes.size(); i++) lanes += release_lanes[i];
-      rate = real'(lanes) / real'(release_cycles[release_lanes.size()-1] - release_cycles[3] + 1);
+      for (int i = 3; i < release_lanes.size() - 1; i++) lanes += release_lanes[i];
+      rate = real'(lanes) / real'(release_cycles[release_lanes.size()-2] - release_cycles[3] + 1);
       $display(
-          "backlog release: %0d lanes (%0d lines) in %0d cycles, first three cycles %0d, %0d and %0d lanes, then %.3f lanes per cycle",
+          "backlog release: %0d lanes (%0d lines) in %0d cycles, first three cycles %0d, %0d and %0d lanes, then %.3f lanes per cycle up to the last",
           lanes_released, lines_released, last_release - first_release + 1, release_lanes[0],
           release_lanes[1], release_lanes[2], rate);
       if (rate < ROB_PORTS * RATE_MARGIN) begin
@@ -507,6 +518,8 @@ module tb_rob #(
     errors         = 0;
     lanes_checked  = 0;
     entries_pushed = 0;
+    longest_rows   = 0;
+    skip_seed      = 1;
     seq_counter    = 0;
     write_counter  = 0;
     rate_channel   = 0;
@@ -523,7 +536,12 @@ module tb_rob #(
     set_mode(1'b0, PART_LINES, 10, 100, 95, 100);
     repeat (STRESS_CYCLES / 2) @(negedge clk);
     drain();
-    $display("random: %0d entries, %0d lanes checked", entries_pushed, lanes_checked);
+    $display("random: %0d entries (%0d of them %0d lines long), %0d lanes checked", entries_pushed,
+             longest_rows, MAX_REC_BURSTS, lanes_checked);
+    if (longest_rows == 0) begin
+      errors++;
+      $error("no entry of %0d lines was released", MAX_REC_BURSTS);
+    end
 
     // Reset with lines in flight, then entries in the first cycle after it
     set_mode(1'b0, PART_LINES, 40, 90, 60, 80);
