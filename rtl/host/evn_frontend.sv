@@ -372,7 +372,7 @@ module evn_frontend
   localparam int TW_BASE_LO = 27;
   localparam int TW_BASE_HI = 2;
   localparam int TW_ROWS = 32;
-  localparam int TW_GEOM = 2 * DIM_W;
+  localparam int TW_GEOM = 2 * DIM_W + 1;
 
   logic   [TABLE_COUNT-1:0][3:0] written_r;
   logic   [ TABLE_ID_W-1:0]      tbl_rd_id;
@@ -464,7 +464,7 @@ module evn_frontend
       .i_rst_n(i_rst_n),
       .i_wen  (tbl_wen[3]),
       .i_waddr(tbl_wr_id),
-      .i_wdata({wd[GEOM_STRIDE_LSB+:DIM_W], wd[DIM_W-1:0]}),
+      .i_wdata({wd[GEOM_ECC_BIT], wd[GEOM_STRIDE_LSB+:DIM_W], wd[DIM_W-1:0]}),
       .i_ren  (tbl_ren),
       .i_raddr(tbl_rd_id),
       .o_rdata(tbl_geom)
@@ -482,7 +482,12 @@ module evn_frontend
   assign tbl_out.base   = {tbl_base_hi_m, tbl_base_lo_m};
   assign tbl_out.rows   = tbl_rows_m;
   assign tbl_out.dim    = tbl_geom_m[DIM_W-1:0];
-  assign tbl_out.stride = tbl_geom_m[TW_GEOM-1:DIM_W];
+  assign tbl_out.stride = tbl_geom_m[2*DIM_W-1:DIM_W];
+  assign tbl_out.ecc    = tbl_geom_m[2*DIM_W];
+
+  logic [AXIL_DATA_W-1:0] tbl_geom_word;
+
+  assign tbl_geom_word = {tbl_out.ecc, 5'd0, tbl_out.stride, 6'd0, tbl_out.dim};
 
   // ==========================================================================
   // AXI4-Lite read channel
@@ -620,8 +625,7 @@ module evn_frontend
             2'd0:    rdata_r <= {tbl_base_lo_m, 5'd0};
             2'd1:    rdata_r <= 32'(tbl_base_hi_m);
             2'd2:    rdata_r <= tbl_rows_m;
-            default: rdata_r <= {6'd0, tbl_geom_m[TW_GEOM-1:DIM_W], 6'd0,
-                                 tbl_geom_m[DIM_W-1:0]};
+            default: rdata_r <= tbl_geom_word;
           endcase
         end
         2'd2:    rdata_r <= i_cnt_data;

@@ -69,6 +69,7 @@ package evn_host_pkg;
     logic [31:0]             rows;
     logic [DIM_W-1:0]        dim;
     logic [STRIDE_W-1:0]     stride;
+    logic                    ecc;
   } table_t;
 
 endpackage

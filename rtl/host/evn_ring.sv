@@ -243,7 +243,9 @@ module evn_ring
   assign o_tbl_rd = start && !head_desc.read_error;
   assign o_tbl_id = head_desc.table_id;
 
-  assign bursts = record_bursts(i_tbl.dim);
+  // Only multiples of 32 pass the check, so the burst count is taken from
+  // the upper bits alone and stays a small table after the RAM read.
+  assign bursts = table_bursts({i_tbl.dim[DIM_W-1:5], 5'd0}, i_tbl.ecc);
   assign table_ok = (i_tbl.dim[4:0] == 5'd0) && (i_tbl.dim >= DIM_W'(32)) &&
                     (int'(i_tbl.dim) <= DIM_LIMIT) &&
                     (i_tbl.stride >= STRIDE_W'(bursts)) && (i_tbl.rows != '0);
@@ -299,6 +301,7 @@ module evn_ring
       job_r.table_rows   <= i_tbl.rows;
       job_r.dim          <= i_tbl.dim;
       job_r.stride       <= i_tbl.stride;
+      job_r.ecc          <= i_tbl.ecc;
       job_r.desc_error   <= !(table_ok && align_ok);
     end
   end
