@@ -269,6 +269,7 @@ module evn_fetch_gen
     case (kind)
       L_ROW: begin
         t.has_row   = !skip;
+        t.skip      = skip;
         t.index     = index;
         t.bag_first = first;
         t.bag_last  = last;
@@ -642,6 +643,13 @@ module evn_fetch_gen
   a_one_job_last :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     !(o_tok_valid[0] && o_tok_valid[1] && o_tok[0].job_last && o_tok[1].job_last));
+  for (genvar k = 0; k < 2; k++) begin : g_skip_checks
+    // A skip is one index position under the skip policy and nothing else
+    a_skip_alone :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_tok_valid[k] && o_tok[k].skip |->
+        !o_tok[k].has_row && !o_tok[k].job_last && !o_tok[k].bag_drop && !policy_r);
+  end
 `endif
 
 endmodule
