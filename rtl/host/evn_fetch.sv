@@ -48,6 +48,10 @@ module evn_fetch
     /* verilator lint_on UNUSEDSIGNAL */
     input logic i_abort,
 
+    // Check-stage stop of a job under the abort policy
+    input logic              i_stop_valid,
+    input logic [SLOT_W-1:0] i_stop_slot,
+
     // Tokens
     output logic   [1:0] o_tok_valid,
     output token_t [1:0] o_tok,
@@ -122,13 +126,35 @@ module evn_fetch
   logic [JOB_SLOTS-1:0] dispatch;
   logic [JOB_SLOTS-1:0] retire;
   logic [JOB_SLOTS-1:0] gen_kill;
+  logic [JOB_SLOTS-1:0] stop_kill;
   logic [JOB_SLOTS-1:0] live_next;
+  logic                 stop_valid_r;
+  logic [   SLOT_W-1:0] stop_slot_r;
 
   assign live_next = (live_r | dispatch) & ~retire;
 
   always_comb begin
     for (int s = 0; s < JOB_SLOTS; s++) begin
       dispatch[s] = i_job_valid && (i_job.slot == SLOT_W'(s));
+    end
+  end
+
+  // The stop comes from the far side of the reorder buffer, so it is
+  // registered first. It ends the job as a kill does and is dropped for a
+  // slot that is not live, so that it cannot reach a later job.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      stop_valid_r <= 1'b0;
+      stop_slot_r  <= '0;
+    end else begin
+      stop_valid_r <= i_stop_valid;
+      stop_slot_r  <= i_stop_slot;
+    end
+  end
+
+  always_comb begin
+    for (int s = 0; s < JOB_SLOTS; s++) begin
+      stop_kill[s] = stop_valid_r && (stop_slot_r == SLOT_W'(s)) && live_r[s];
     end
   end
 
@@ -140,10 +166,10 @@ module evn_fetch
     end else begin
       live_r <= live_next;
       if (i_abort) begin
-        killed_r     <= (killed_r & ~dispatch) | gen_kill | live_next;
+        killed_r     <= (killed_r & ~dispatch) | gen_kill | stop_kill | live_next;
         host_abort_r <= (host_abort_r & ~dispatch) | live_next;
       end else begin
-        killed_r     <= (killed_r & ~dispatch) | gen_kill;
+        killed_r     <= (killed_r & ~dispatch) | gen_kill | stop_kill;
         host_abort_r <= host_abort_r & ~dispatch;
       end
     end
@@ -576,6 +602,38 @@ module evn_fetch
     o_sum_valid && !i_sum_ready |=> o_sum_valid && $stable(
       o_sum
   ));
+  a_stop_live :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_stop_valid |-> live_r[i_stop_slot]);
+
+  // Job ends sent per slot, one per job whether it was stopped or not
+  logic [JOB_SLOTS-1:0] last_sent_r;
+  logic [JOB_SLOTS-1:0] last_take;
+
+  always_comb begin
+    last_take = '0;
+    for (int k = 0; k < 2; k++) begin
+      if (o_tok_valid[k] && i_tok_ready && o_tok[k].job_last) begin
+        last_take[o_tok[k].slot] = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      last_sent_r <= '0;
+    end else begin
+      last_sent_r <= (last_sent_r & ~dispatch) | last_take;
+    end
+  end
+
+  a_one_job_last :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (last_take & last_sent_r) == '0);
+  a_last_before_retire :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_sum_valid && i_sum_ready |-> last_sent_r[ret_slot]);
+  a_token_live :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_tok_valid[0] |-> live_r[o_tok[0].slot]);
 `endif
 
 endmodule
