@@ -14,6 +14,10 @@ module evn_stats
     input logic                            i_clear,
     input chan_events_t [NUM_CHANNELS-1:0] i_chan_events,
 
+    // Check-stage events of this cycle
+    input logic [4:0] i_ecc_corrected,
+    input logic [2:0] i_ecc_uncorrected,
+
     // Counter reads
     input  logic                   i_rd,
     input  logic [AXIL_ADDR_W-1:0] i_rd_addr,
@@ -117,6 +121,44 @@ module evn_stats
   end
 
   // ==========================================================================
+  // Check-stage counters
+  // ==========================================================================
+  logic [          4:0] ecc_corrected_r;
+  logic [          2:0] ecc_uncorrected_r;
+  logic [COUNTER_W-1:0] corrected_r;
+  logic [COUNTER_W-1:0] uncorrected_r;
+  logic [  COUNTER_W:0] corrected_sum;
+  logic [  COUNTER_W:0] uncorrected_sum;
+
+  // Inputs are registered as the channel events are, and dropped in the
+  // cycle of CTRL.CLEAR in the same way
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ecc_corrected_r   <= '0;
+      ecc_uncorrected_r <= '0;
+    end else begin
+      ecc_corrected_r   <= i_clear ? '0 : i_ecc_corrected;
+      ecc_uncorrected_r <= i_clear ? '0 : i_ecc_uncorrected;
+    end
+  end
+
+  assign corrected_sum   = {1'b0, corrected_r} + (COUNTER_W + 1)'(ecc_corrected_r);
+  assign uncorrected_sum = {1'b0, uncorrected_r} + (COUNTER_W + 1)'(ecc_uncorrected_r);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      corrected_r   <= '0;
+      uncorrected_r <= '0;
+    end else if (i_clear) begin
+      corrected_r   <= '0;
+      uncorrected_r <= '0;
+    end else begin
+      corrected_r   <= corrected_sum[COUNTER_W] ? '1 : corrected_sum[COUNTER_W-1:0];
+      uncorrected_r <= uncorrected_sum[COUNTER_W] ? '1 : uncorrected_sum[COUNTER_W-1:0];
+    end
+  end
+
+  // ==========================================================================
   // Read latency histograms
   // ==========================================================================
   logic [NUM_CHANNELS-1:0][HIST_BINS-1:0][COUNTER_W-1:0] hist_r;
@@ -215,6 +257,10 @@ module evn_stats
       rd_value = cycles_r[31:0];
     end else if (i_rd_addr == REG_CYCLES_HI) begin
       rd_value = cycles_r[63:32];
+    end else if (i_rd_addr == REG_ECC_CORRECTED) begin
+      rd_value = corrected_r;
+    end else if (i_rd_addr == REG_ECC_UNCORRECTED) begin
+      rd_value = uncorrected_r;
     end else if ((i_rd_addr[15:12] == 4'h2) && (i_rd_addr[11:8] != 4'h0) &&
                  (int'(rd_chan) < NUM_CHANNELS) && (i_rd_addr[1:0] == 2'b00)) begin
       for (int c = 0; c < NUM_CHANNELS; c++) begin
@@ -272,6 +318,30 @@ module evn_stats
         !i_clear && (&count_r[c][e]) |=> (&count_r[c][e]));
     end
   end
+  a_ecc_corrected_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_ecc_corrected <= 5'd16);
+  a_ecc_uncorrected_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_ecc_uncorrected <= 3'd4);
+  a_corrected_step :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !i_clear |=> (corrected_r == '1) || (corrected_r == $past(
+      corrected_r
+  ) + COUNTER_W'($past(
+      ecc_corrected_r
+  ))));
+  a_uncorrected_step :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !i_clear |=> (uncorrected_r == '1) || (uncorrected_r == $past(
+      uncorrected_r
+  ) + COUNTER_W'($past(
+      ecc_uncorrected_r
+  ))));
+  a_corrected_saturate :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !i_clear && (&corrected_r) |=> (&corrected_r));
+  a_uncorrected_saturate :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !i_clear && (&uncorrected_r) |=> (&uncorrected_r));
   for (genvar c = 0; c < NUM_CHANNELS; c++) begin : g_hist_checks
     a_one_bin :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(hist_hit[c]));
