@@ -49,6 +49,9 @@ module evn_outwr
     input  summary_t i_sum,
     output logic     o_sum_ready,
 
+    // Check-stage summaries, final before the job's end beat
+    input ecc_sum_t [JOB_SLOTS-1:0] i_ecc_sum,
+
     // Completion queue
     input  logic [HOST_ADDR_W-1:0] i_cq_base,
     input  logic [     RING_W-1:0] i_cq_size,
@@ -225,27 +228,68 @@ module evn_outwr
   status_e                   rec_code;
   logic                      rec_abort;
   logic    [ AXI_DATA_W-1:0] rec_data;
+  logic                      merge_ok_r;
 
   assign rslot = i_sum.slot;
   assign cq_wr_next = ((cq_wr_r + RING_W'(1)) == i_cq_size) ? '0 : cq_wr_r + RING_W'(1);
   assign cq_full = (cq_wr_next == i_cq_head);
-  assign rec_ready  = i_sum_valid && ended_r[rslot] && (owed_r[rslot] == '0) && !cq_full &&
-                      cq_addr_ok_r;
+  assign rec_ready  = i_sum_valid && ended_r[rslot] && merge_ok_r && (owed_r[rslot] == '0) &&
+                      !cq_full && cq_addr_ok_r;
+
+  // Summary merge
+  ecc_sum_t        ecc_head;
+  logic            end_beat;
+  logic            merge_take;
+  logic     [31:0] merge_skips_r;
+  logic     [31:0] merge_first_skip_r;
+  logic            merge_skipped_r;
+  logic            merge_ecc_skipped_r;
+  status_e         merge_status_r;
+  logic     [31:0] merge_abort_pos_r;
+
+  assign ecc_head   = i_ecc_sum[rslot];
+  assign end_beat   = vin_pop && vin.job_end && !in_vec_r && (vslot == rslot);
+
+  // The merge is registered a cycle ahead of the record. The check stage's
+  // summary is final once the job's end beat arrives, so a merge taken in the
+  // cycle of that beat or later, with the same summary at the head, is valid.
+  assign merge_take = i_sum_valid && !rec_go && (ended_r[rslot] || end_beat);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      merge_ok_r <= 1'b0;
+    end else begin
+      merge_ok_r <= merge_take;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    merge_skips_r <= i_sum.skip_count + ecc_head.skip_count;
+    merge_first_skip_r  <= (ecc_head.first_skip < i_sum.first_skip) ? ecc_head.first_skip :
+                                                                       i_sum.first_skip;
+    merge_skipped_r <= (i_sum.skip_count != '0) || (ecc_head.skip_count != '0);
+    merge_ecc_skipped_r <= (ecc_head.skip_count != '0);
+    merge_status_r <= ecc_head.aborted ? ST_ABORT_ECC : i_sum.status;
+    merge_abort_pos_r <= ecc_head.aborted ? ecc_head.abort_pos : i_sum.abort_pos;
+  end
+
+  // A host abort takes the status and position, but keeps the skips
   assign rec_abort = aborted_r[rslot];
-  assign rec_code = rec_abort ? ST_HOST_ABORT : i_sum.status;
+  assign rec_code  = rec_abort ? ST_HOST_ABORT : merge_status_r;
 
   always_comb begin
     rec_status        = '0;
     rec_status[3:0]   = rec_code;
-    rec_status[8]     = (i_sum.skip_count != '0);
+    rec_status[8]     = merge_skipped_r;
     rec_status[9]     = verr_r[rslot];
+    rec_status[10]    = merge_ecc_skipped_r;
     rec_data          = '0;
     rec_data[31:0]    = rec_status;
     rec_data[63:32]   = tag_r[rslot];
     rec_data[95:64]   = bags_done_r[rslot];
-    rec_data[127:96]  = i_sum.first_skip;
-    rec_data[159:128] = i_sum.skip_count;
-    rec_data[191:160] = rec_abort ? NO_POS : i_sum.abort_pos;
+    rec_data[127:96]  = merge_first_skip_r;
+    rec_data[159:128] = merge_skips_r;
+    rec_data[191:160] = rec_abort ? NO_POS : merge_abort_pos_r;
     rec_data[223:192] = ring_index_r[rslot];
   end
 
@@ -537,6 +581,18 @@ module evn_outwr
   assert property (@(posedge i_clk) disable iff (!i_rst_n) vin_pop |-> live_r[vslot]);
   a_record_in_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) rec_go |-> live_r[rslot]);
+  a_merge_final :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) rec_go |-> $stable(
+      ecc_head
+  ) && $stable(
+      i_sum
+  ));
+  a_ecc_no_skip_position :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    merge_take && (ecc_head.skip_count == '0) |-> (ecc_head.first_skip == NO_POS));
+  a_ecc_abort_alone :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    merge_take && ecc_head.aborted |-> (ecc_head.skip_count == '0) && (i_sum.skip_count == '0));
 `endif
 
 endmodule
