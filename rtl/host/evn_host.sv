@@ -85,6 +85,13 @@ module evn_host
     input  vec_beat_t i_vec,
     output logic      o_vec_ready,
 
+    // Check stage
+    input logic                     i_ecc_stop_valid,
+    input logic     [   SLOT_W-1:0] i_ecc_stop_slot,
+    input ecc_sum_t [JOB_SLOTS-1:0] i_ecc_sum,
+    input logic     [          4:0] i_ecc_corrected,
+    input logic     [          2:0] i_ecc_uncorrected,
+
     // Counters
     input chan_events_t [NUM_CHANNELS-1:0] i_chan_events
 );
@@ -215,6 +222,8 @@ module evn_host
       .i_job_valid    (o_job_valid),
       .i_job          (o_job),
       .i_abort        (abort),
+      .i_stop_valid   (i_ecc_stop_valid),
+      .i_stop_slot    (i_ecc_stop_slot),
       .o_tok_valid    (o_tok_valid),
       .o_tok          (o_tok),
       .i_tok_ready    (i_tok_ready),
@@ -255,6 +264,7 @@ module evn_host
       .i_sum_valid    (sum_valid),
       .i_sum          (sum),
       .o_sum_ready    (sum_ready),
+      .i_ecc_sum      (i_ecc_sum),
       .i_cq_base      (cq_base),
       .i_cq_size      (cq_size),
       .i_cq_head      (cq_head),
@@ -272,18 +282,20 @@ module evn_host
       .NUM_CHANNELS(NUM_CHANNELS),
       .NUM_BANKS   (NUM_BANKS)
   ) u_stats (
-      .i_clk        (i_clk),
-      .i_rst_n      (i_rst_n),
-      .i_clear      (clear),
-      .i_chan_events(i_chan_events),
-      .i_rd         (cnt_rd),
-      .i_rd_addr    (cnt_addr),
-      .o_rd_data    (cnt_data),
-      .i_clear_tag  (clear_tag),
-      .i_clear_lag  (clear_lag),
-      .o_err_tag    (err_tag),
-      .o_err_lag    (err_lag),
-      .o_dram_error (dram_error)
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_clear          (clear),
+      .i_chan_events    (i_chan_events),
+      .i_ecc_corrected  (i_ecc_corrected),
+      .i_ecc_uncorrected(i_ecc_uncorrected),
+      .i_rd             (cnt_rd),
+      .i_rd_addr        (cnt_addr),
+      .o_rd_data        (cnt_data),
+      .i_clear_tag      (clear_tag),
+      .i_clear_lag      (clear_lag),
+      .o_err_tag        (err_tag),
+      .o_err_lag        (err_lag),
+      .o_dram_error     (dram_error)
   );
 
   // ==========================================================================
