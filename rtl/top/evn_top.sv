@@ -156,9 +156,19 @@ module evn_top
   logic         [NUM_CHANNELS-1:0]                rob_wr_valid;
   rob_wr_t      [NUM_CHANNELS-1:0]                rob_wr;
 
+  logic         [   ROB_PORTS-1:0]                rob_rel_valid;
+  rob_rel_t     [   ROB_PORTS-1:0]                rob_rel;
+  logic                                           rob_rel_ready;
+
   logic         [   ROB_PORTS-1:0]                rel_valid;
   rel_t         [   ROB_PORTS-1:0]                rel;
   logic                                           rel_ready;
+
+  logic                                           ecc_stop_valid;
+  logic         [      SLOT_W-1:0]                ecc_stop_slot;
+  ecc_sum_t     [   JOB_SLOTS-1:0]                ecc_sum;
+  logic         [             4:0]                ecc_corrected;
+  logic         [             2:0]                ecc_uncorrected;
 
   logic                                           vec_valid;
   vec_beat_t                                      vec;
@@ -176,68 +186,73 @@ module evn_top
       .ROB_KBYTES  (ROB_KBYTES),
       .DIM_LIMIT   (DIM_LIMIT)
   ) u_host (
-      .i_clk           (i_clk),
-      .i_rst_n         (i_rst_n),
-      .i_s_axil_awvalid(i_s_axil_awvalid),
-      .o_s_axil_awready(o_s_axil_awready),
-      .i_s_axil_awaddr (i_s_axil_awaddr),
-      .i_s_axil_wvalid (i_s_axil_wvalid),
-      .o_s_axil_wready (o_s_axil_wready),
-      .i_s_axil_wdata  (i_s_axil_wdata),
-      .i_s_axil_wstrb  (i_s_axil_wstrb),
-      .o_s_axil_bvalid (o_s_axil_bvalid),
-      .i_s_axil_bready (i_s_axil_bready),
-      .o_s_axil_bresp  (o_s_axil_bresp),
-      .i_s_axil_arvalid(i_s_axil_arvalid),
-      .o_s_axil_arready(o_s_axil_arready),
-      .i_s_axil_araddr (i_s_axil_araddr),
-      .o_s_axil_rvalid (o_s_axil_rvalid),
-      .i_s_axil_rready (i_s_axil_rready),
-      .o_s_axil_rdata  (o_s_axil_rdata),
-      .o_s_axil_rresp  (o_s_axil_rresp),
-      .o_m_axi_awvalid (o_m_axi_awvalid),
-      .i_m_axi_awready (i_m_axi_awready),
-      .o_m_axi_awid    (o_m_axi_awid),
-      .o_m_axi_awaddr  (o_m_axi_awaddr),
-      .o_m_axi_awlen   (o_m_axi_awlen),
-      .o_m_axi_awsize  (o_m_axi_awsize),
-      .o_m_axi_awburst (o_m_axi_awburst),
-      .o_m_axi_wvalid  (o_m_axi_wvalid),
-      .i_m_axi_wready  (i_m_axi_wready),
-      .o_m_axi_wdata   (o_m_axi_wdata),
-      .o_m_axi_wstrb   (o_m_axi_wstrb),
-      .o_m_axi_wlast   (o_m_axi_wlast),
-      .i_m_axi_bvalid  (i_m_axi_bvalid),
-      .o_m_axi_bready  (o_m_axi_bready),
-      .i_m_axi_bid     (i_m_axi_bid),
-      .i_m_axi_bresp   (i_m_axi_bresp),
-      .o_m_axi_arvalid (o_m_axi_arvalid),
-      .i_m_axi_arready (i_m_axi_arready),
-      .o_m_axi_arid    (o_m_axi_arid),
-      .o_m_axi_araddr  (o_m_axi_araddr),
-      .o_m_axi_arlen   (o_m_axi_arlen),
-      .o_m_axi_arsize  (o_m_axi_arsize),
-      .o_m_axi_arburst (o_m_axi_arburst),
-      .i_m_axi_rvalid  (i_m_axi_rvalid),
-      .o_m_axi_rready  (o_m_axi_rready),
-      .i_m_axi_rid     (i_m_axi_rid),
-      .i_m_axi_rdata   (i_m_axi_rdata),
-      .i_m_axi_rresp   (i_m_axi_rresp),
-      .i_m_axi_rlast   (i_m_axi_rlast),
-      .o_irq           (o_irq),
-      .o_chan_cfg      (chan_cfg),
-      .o_amap_cfg      (amap_cfg),
-      .o_init_start    (init_start),
-      .i_init_done     (init_done),
-      .o_job_valid     (job_valid),
-      .o_job           (job),
-      .o_tok_valid     (tok_valid),
-      .o_tok           (tok),
-      .i_tok_ready     (tok_ready),
-      .i_vec_valid     (vec_valid),
-      .i_vec           (vec),
-      .o_vec_ready     (vec_ready),
-      .i_chan_events   (chan_events)
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_s_axil_awvalid (i_s_axil_awvalid),
+      .o_s_axil_awready (o_s_axil_awready),
+      .i_s_axil_awaddr  (i_s_axil_awaddr),
+      .i_s_axil_wvalid  (i_s_axil_wvalid),
+      .o_s_axil_wready  (o_s_axil_wready),
+      .i_s_axil_wdata   (i_s_axil_wdata),
+      .i_s_axil_wstrb   (i_s_axil_wstrb),
+      .o_s_axil_bvalid  (o_s_axil_bvalid),
+      .i_s_axil_bready  (i_s_axil_bready),
+      .o_s_axil_bresp   (o_s_axil_bresp),
+      .i_s_axil_arvalid (i_s_axil_arvalid),
+      .o_s_axil_arready (o_s_axil_arready),
+      .i_s_axil_araddr  (i_s_axil_araddr),
+      .o_s_axil_rvalid  (o_s_axil_rvalid),
+      .i_s_axil_rready  (i_s_axil_rready),
+      .o_s_axil_rdata   (o_s_axil_rdata),
+      .o_s_axil_rresp   (o_s_axil_rresp),
+      .o_m_axi_awvalid  (o_m_axi_awvalid),
+      .i_m_axi_awready  (i_m_axi_awready),
+      .o_m_axi_awid     (o_m_axi_awid),
+      .o_m_axi_awaddr   (o_m_axi_awaddr),
+      .o_m_axi_awlen    (o_m_axi_awlen),
+      .o_m_axi_awsize   (o_m_axi_awsize),
+      .o_m_axi_awburst  (o_m_axi_awburst),
+      .o_m_axi_wvalid   (o_m_axi_wvalid),
+      .i_m_axi_wready   (i_m_axi_wready),
+      .o_m_axi_wdata    (o_m_axi_wdata),
+      .o_m_axi_wstrb    (o_m_axi_wstrb),
+      .o_m_axi_wlast    (o_m_axi_wlast),
+      .i_m_axi_bvalid   (i_m_axi_bvalid),
+      .o_m_axi_bready   (o_m_axi_bready),
+      .i_m_axi_bid      (i_m_axi_bid),
+      .i_m_axi_bresp    (i_m_axi_bresp),
+      .o_m_axi_arvalid  (o_m_axi_arvalid),
+      .i_m_axi_arready  (i_m_axi_arready),
+      .o_m_axi_arid     (o_m_axi_arid),
+      .o_m_axi_araddr   (o_m_axi_araddr),
+      .o_m_axi_arlen    (o_m_axi_arlen),
+      .o_m_axi_arsize   (o_m_axi_arsize),
+      .o_m_axi_arburst  (o_m_axi_arburst),
+      .i_m_axi_rvalid   (i_m_axi_rvalid),
+      .o_m_axi_rready   (o_m_axi_rready),
+      .i_m_axi_rid      (i_m_axi_rid),
+      .i_m_axi_rdata    (i_m_axi_rdata),
+      .i_m_axi_rresp    (i_m_axi_rresp),
+      .i_m_axi_rlast    (i_m_axi_rlast),
+      .o_irq            (o_irq),
+      .o_chan_cfg       (chan_cfg),
+      .o_amap_cfg       (amap_cfg),
+      .o_init_start     (init_start),
+      .i_init_done      (init_done),
+      .o_job_valid      (job_valid),
+      .o_job            (job),
+      .o_tok_valid      (tok_valid),
+      .o_tok            (tok),
+      .i_tok_ready      (tok_ready),
+      .i_vec_valid      (vec_valid),
+      .i_vec            (vec),
+      .o_vec_ready      (vec_ready),
+      .i_ecc_stop_valid (ecc_stop_valid),
+      .i_ecc_stop_slot  (ecc_stop_slot),
+      .i_ecc_sum        (ecc_sum),
+      .i_ecc_corrected  (ecc_corrected),
+      .i_ecc_uncorrected(ecc_uncorrected),
+      .i_chan_events    (chan_events)
   );
 
   // ==========================================================================
@@ -368,9 +383,30 @@ module evn_top
       .o_line_free(line_free),
       .i_wr_valid (rob_wr_valid),
       .i_wr       (rob_wr),
-      .o_rel_valid(rel_valid),
-      .o_rel      (rel),
-      .i_rel_ready(rel_ready)
+      .o_rel_valid(rob_rel_valid),
+      .o_rel      (rob_rel),
+      .i_rel_ready(rob_rel_ready)
+  );
+
+  // ==========================================================================
+  // Check stage
+  // ==========================================================================
+  evn_ecc u_ecc (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_job_valid  (job_valid),
+      .i_job        (job),
+      .i_rel_valid  (rob_rel_valid),
+      .i_rel        (rob_rel),
+      .o_rel_ready  (rob_rel_ready),
+      .o_rel_valid  (rel_valid),
+      .o_rel        (rel),
+      .i_rel_ready  (rel_ready),
+      .o_stop_valid (ecc_stop_valid),
+      .o_stop_slot  (ecc_stop_slot),
+      .o_sum        (ecc_sum),
+      .o_corrected  (ecc_corrected),
+      .o_uncorrected(ecc_uncorrected)
   );
 
   // ==========================================================================
