@@ -355,7 +355,9 @@ weight 5 or 7     uncorrectable (no column has that value)
 ================= ================================================================
 
 A row is uncorrectable when any of its checked words is. A corrected word
-changes nothing that the host sees except ECC_CORRECTED. An uncorrectable row
+changes nothing that the host sees except ECC_CORRECTED, which counts every
+checked word with a syndrome of weight one or three, also in a row that
+another word makes uncorrectable. An uncorrectable row
 is handled by the job's error policy (section 8.3) and counted once in
 ECC_UNCORRECTED. Both counters count the words and rows of every ECC row that
 the check stage checks, that is every row of a job up to and including an
