@@ -61,15 +61,22 @@ module evn_amap
   // ==========================================================================
   // Job slots
   // ==========================================================================
-  logic [SLOTS-1:0][BURST_ADDR_W-1:0] slot_base_r;
-  logic [SLOTS-1:0][    STRIDE_W-1:0] slot_stride_r;
-  logic [SLOTS-1:0][    NBURST_W-1:0] slot_bursts_r;
+  logic [   SLOTS-1:0][BURST_ADDR_W-1:0] slot_base_r;
+  logic [   SLOTS-1:0][    STRIDE_W-1:0] slot_stride_r;
+  logic [   SLOTS-1:0][    NBURST_W-1:0] slot_bursts_r;
+
+  // A job with rows has a D that is a multiple of 32, so the burst count is
+  // taken from the upper bits of D and the ECC record's divide by 28 becomes
+  // a table of sixteen entries.
+  logic [NBURST_W-1:0]                   job_bursts;
+
+  assign job_bursts = table_bursts({i_job.dim[DIM_W-1:5], 5'd0}, i_job.ecc);
 
   always_ff @(posedge i_clk) begin
     if (i_job_valid) begin
       slot_base_r[i_job.slot]   <= i_job.table_base;
       slot_stride_r[i_job.slot] <= i_job.stride;
-      slot_bursts_r[i_job.slot] <= table_bursts(i_job.dim, i_job.ecc);
+      slot_bursts_r[i_job.slot] <= job_bursts;
     end
   end
 
@@ -193,7 +200,7 @@ module evn_amap
         if (i_job_valid && (i_job.slot == i_tok[l].slot)) begin
           s0_base_r[l]   <= i_job.table_base;
           s0_stride_r[l] <= i_job.stride;
-          s0_bursts_r[l] <= table_bursts(i_job.dim, i_job.ecc);
+          s0_bursts_r[l] <= job_bursts;
         end else begin
           s0_base_r[l]   <= slot_base_r[i_tok[l].slot];
           s0_stride_r[l] <= slot_stride_r[i_tok[l].slot];
@@ -491,6 +498,9 @@ module evn_amap
   // Assertions
   // ==========================================================================
 `ifndef SYNTHESIS
+  a_job_dim :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_job_valid && !i_job.desc_error |-> i_job.dim[4:0] == '0);
   a_tok_prefix :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_tok_valid[1] |-> i_tok_valid[0]);
   a_occupancy :
