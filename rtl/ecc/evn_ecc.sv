@@ -640,7 +640,9 @@ module evn_ecc
   logic [PTR_W+1:0] committed_room;
 
   always_comb begin
-    committed_room = (PTR_W + 2)'(tail_nxt - head_nxt) +
+    logic [PTR_W-1:0] occupancy;
+    occupancy = tail_nxt - head_nxt;
+    committed_room = (PTR_W + 2)'(occupancy) +
         (PTR_W + 2)'(2 * $countones(i_rel_valid & {LANES{rel_ready_r}})) +
         (PTR_W + 2)'(2 * $countones(in_valid_r)) + (PTR_W + 2)'((|a_valid_r) ? out_total : '0) +
         (PTR_W + 2)'(2 * LANES);
@@ -681,7 +683,7 @@ module evn_ecc
       job_done_r <= '0;
     end else begin
       for (int lane = 0; lane < LANES; lane++) begin
-        if (o_rel_valid[lane] && i_rel_ready && o_rel[lane].job_last) begin
+        if (o_rel_valid[lane] && i_rel_ready && o_rel[lane].job_last && o_rel[lane].row_last) begin
           job_done_r[o_rel[lane].slot] <= 1'b1;
         end
       end
@@ -716,7 +718,7 @@ module evn_ecc
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     PTR_W'(commit_r - head_r) <= PTR_W'(tail_r - head_r));
 
-  // no lane of a slot follows its job_last lane
+  // no lane of a slot follows the last lane of its job_last row
   for (genvar lane = 0; lane < LANES; lane++) begin : g_out_check
     a_no_lane_after_end :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
