@@ -14,6 +14,7 @@ module evn_ecc_dec
 
   logic [ECC_CHECK_W-1:0] syndrome;
   logic [ ECC_DATA_W-1:0] flip;
+  logic                   check_only;
 
   // Syndrome
   assign syndrome = i_check ^ ecc_check(i_data);
@@ -27,8 +28,9 @@ module evn_ecc_dec
 
   // Every weight-three syndrome is a data column, so the other nonzero
   // syndromes are either one check bit or uncorrectable.
+  assign check_only      = (syndrome & (syndrome - ECC_CHECK_W'(1))) == '0;
   assign o_data          = i_data ^ flip;
-  assign o_uncorrectable = (syndrome != '0) && !$onehot(syndrome) && !(|flip);
+  assign o_uncorrectable = (syndrome != '0) && !check_only && !(|flip);
   assign o_corrected     = (syndrome != '0) && !o_uncorrectable;
 
 endmodule
