@@ -18,7 +18,7 @@ FORMAL_RUNS  := fv_rob-prove fv_refresh-power_per_bank fv_sched_cause-bmc \
                 fv_sched_timers-no_refresh fv_sched-cover fv_sched_pick-prove \
                 fv_sched_refresh-fair_power fv_sched_queue-read \
                 fv_sched_queue-write fv_sched_bank-prove fv_cmdarb-prove \
-                fv_cmdarb-cover fv_sched_order-prove fv_sched_hold-prove
+                fv_cmdarb-cover fv_sched_order-prove fv_sched_hold-prove fv_ecc-prove
 
 # Deeper bounded runs past the five-minute limit, kept out of make formal
 FORMAL_LONG       := fv_sched_cause-hold fv_sched_cause-hold_reach
