@@ -80,37 +80,48 @@ module evn_ecc
   // ==========================================================================
   // Slot state latched at dispatch
   // ==========================================================================
-  logic     [   SLOTS-1:0]               cfg_ecc_r;
-  logic     [   SLOTS-1:0]               cfg_abort_r;
-  logic     [   SLOTS-1:0][NBURST_W-1:0] cfg_plain_r;
-  logic     [   SLOTS-1:0][   REM_W-1:0] cfg_rem_r;
-  logic     [   SLOTS-1:0]               dead_r;
-  logic     [   SLOTS-1:0]               dead_nxt;
-  logic     [   SLOTS-1:0][        31:0] count_r;
-  logic     [   SLOTS-1:0][        31:0] count_nxt;
-  ecc_sum_t [   SLOTS-1:0]               sum_r;
-  ecc_sum_t [   SLOTS-1:0]               sum_nxt;
-  logic     [   SLOTS-1:0]               stop_pending_r;
-  logic     [   SLOTS-1:0]               stop_pending_nxt;
-  logic     [   SLOTS-1:0]               kill_slot;
+  logic     [        SLOTS-1:0]                    cfg_ecc_r;
+  logic     [        SLOTS-1:0]                    cfg_abort_r;
+  logic     [        SLOTS-1:0][     NBURST_W-1:0] cfg_plain_r;
+  logic     [        SLOTS-1:0][ECC_LINE_DATA-1:0] cfg_kept_r;
+  logic     [        SLOTS-1:0]                    dead_r;
+  logic     [        SLOTS-1:0]                    dead_nxt;
+  logic     [        SLOTS-1:0][             31:0] count_r;
+  logic     [        SLOTS-1:0][             31:0] count_nxt;
+  ecc_sum_t [        SLOTS-1:0]                    sum_r;
+  ecc_sum_t [        SLOTS-1:0]                    sum_nxt;
+  logic     [        SLOTS-1:0]                    stop_pending_r;
+  logic     [        SLOTS-1:0]                    stop_pending_nxt;
+  logic     [        SLOTS-1:0]                    kill_slot;
 
-  logic     [NBURST_W-1:0]               job_lines;
-  logic     [   LEN_W-1:0]               job_length;
+  logic     [     NBURST_W-1:0]                    job_lines;
+  logic     [        LEN_W-1:0]                    job_length;
+  logic     [        REM_W-1:0]                    job_rem;
+  logic     [ECC_LINE_DATA-1:0]                    job_kept;
 
   assign job_lines  = record_bursts_ecc(i_job.dim);
   assign job_length = LEN_W'(4) + LEN_W'(i_job.dim >> 1);
+  assign job_rem    = REM_W'(job_length - LEN_W'(ECC_LINE_DATA) * LEN_W'(job_lines - 1));
+
+  // Data bytes of a row's last line that the code reads, kept by slot so
+  // that the check stage starts with a table look-up and not a compare
+  always_comb begin
+    for (int byte_index = 0; byte_index < ECC_LINE_DATA; byte_index++) begin
+      job_kept[byte_index] = REM_W'(byte_index) < job_rem;
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       cfg_ecc_r   <= '0;
       cfg_abort_r <= '0;
       cfg_plain_r <= '0;
-      cfg_rem_r   <= '0;
+      cfg_kept_r  <= '0;
     end else if (i_job_valid) begin
       cfg_ecc_r[i_job.slot]   <= i_job.ecc;
       cfg_abort_r[i_job.slot] <= i_job.abort_policy;
       cfg_plain_r[i_job.slot] <= record_bursts(i_job.dim);
-      cfg_rem_r[i_job.slot]   <= REM_W'(job_length - LEN_W'(ECC_LINE_DATA) * LEN_W'(job_lines - 1));
+      cfg_kept_r[i_job.slot]  <= job_kept;
     end
   end
 
@@ -150,11 +161,11 @@ module evn_ecc
       lane_ecc[lane] = cfg_ecc_r[in_lane_r[lane].slot] && in_lane_r[lane].has_line;
       for (int word = 0; word < WORDS; word++) begin
         word_checked[lane][word] = !in_lane_r[lane].row_last
-            || (REM_W'(ECC_WORD_DATA * word) < cfg_rem_r[in_lane_r[lane].slot]);
+            || cfg_kept_r[in_lane_r[lane].slot][ECC_WORD_DATA*word];
         dec_check[lane][word] = in_lane_r[lane].data[64*word+ECC_DATA_W+:ECC_CHECK_W];
         for (int byte_index = 0; byte_index < ECC_WORD_DATA; byte_index++) begin
           byte_kept[lane][ECC_WORD_DATA*word+byte_index] = !in_lane_r[lane].row_last
-              || (REM_W'(ECC_WORD_DATA * word + byte_index) < cfg_rem_r[in_lane_r[lane].slot]);
+              || cfg_kept_r[in_lane_r[lane].slot][ECC_WORD_DATA*word+byte_index];
           dec_in[lane][word][8*byte_index+:8] =
               byte_kept[lane][ECC_WORD_DATA*word+byte_index]
               ? in_lane_r[lane].data[64*word+8*byte_index+:8] : 8'h00;
