@@ -164,11 +164,12 @@ endtask
 
 task automatic test_ecc_double_bit();
   table_info   t;
-  int unsigned rows     [$];
-  int unsigned bad      [$];
-  bit          marked   [int unsigned];
-  job_spec     specs    [$];
-  int unsigned position;
+  int unsigned rows      [$];
+  int unsigned bad       [$];
+  bit          marked    [int unsigned];
+  job_spec     specs     [$];
+  job_spec     kept      [$];
+  int unsigned keep_mask;
   start_env();
   add_table(0, 34'h0010_0000, 1024, 128, 0, 16, 1, 1'b1);
   add_table(1, 34'h0040_0000, 256, 224, 0, 16, 1, 1'b1);
@@ -225,10 +226,16 @@ task automatic test_ecc_double_bit();
   specs.push_back(ecc_spec(tables[1], bad, 7, 1'b0, 1'b0));
   specs.push_back(ecc_spec(tables[1], bad, 7, 1'b1, 1'b0));
 
+  // +ECC_JOBS=mask (hex) keeps only the chosen jobs, to narrow a failure
+  if ($value$plusargs("ECC_JOBS=%h", keep_mask)) begin
+    foreach (specs[i]) if (keep_mask[i]) kept.push_back(specs[i]);
+    specs = kept;
+  end
+
   start_monitor();
   enable_engine();
   run_jobs(specs);
-  ecc_finish(0, 2 * 14 + 6);
+  ecc_finish(0, kept.size() == 0 ? 2 * 14 + 6 : 0);
 endtask
 
 // ==========================================================================
