@@ -362,12 +362,13 @@ endtask
 // ==========================================================================
 // D = 224 takes five bursts against four of its plain record, and D = 512
 // ten, so its records cross pages. Every row of the jobs carries a single
-// flip somewhere in its checked words.
+// flip somewhere in its checked words. Random address masks make the flips
+// follow the XOR of the address map.
 task automatic test_ecc_dims();
   int unsigned dims  [4] = '{32, 128, 224, 512};
   job_spec     specs [$];
   int unsigned flips;
-  start_env();
+  start_env(1'b0, 1'b1);
   foreach (dims[n]) add_table(n, 34'h0010_0000 + 34'h0040_0000 * n, 96, dims[n], 0, 16, 1, 1'b1);
   wait_window_landed();
 
