@@ -240,6 +240,7 @@ module evn_outwr
   ecc_sum_t        ecc_head;
   logic            end_beat;
   logic            merge_take;
+  logic     [31:0] first_skip;
   logic     [31:0] merge_skips_r;
   logic     [31:0] merge_first_skip_r;
   logic            merge_skipped_r;
@@ -247,8 +248,10 @@ module evn_outwr
   status_e         merge_status_r;
   logic     [31:0] merge_abort_pos_r;
 
-  assign ecc_head   = i_ecc_sum[rslot];
-  assign end_beat   = vin_pop && vin.job_end && !in_vec_r && (vslot == rslot);
+  assign ecc_head = i_ecc_sum[rslot];
+  assign first_skip = (ecc_head.first_skip < i_sum.first_skip) ? ecc_head.first_skip :
+                                                                  i_sum.first_skip;
+  assign end_beat = vin_pop && vin.job_end && !in_vec_r && (vslot == rslot);
 
   // The merge is registered a cycle ahead of the record. The check stage's
   // summary is final once the job's end beat arrives, so a merge taken in the
@@ -264,13 +267,12 @@ module evn_outwr
   end
 
   always_ff @(posedge i_clk) begin
-    merge_skips_r <= i_sum.skip_count + ecc_head.skip_count;
-    merge_first_skip_r  <= (ecc_head.first_skip < i_sum.first_skip) ? ecc_head.first_skip :
-                                                                       i_sum.first_skip;
-    merge_skipped_r <= (i_sum.skip_count != '0) || (ecc_head.skip_count != '0);
+    merge_skips_r       <= i_sum.skip_count + ecc_head.skip_count;
+    merge_first_skip_r  <= first_skip;
+    merge_skipped_r     <= (i_sum.skip_count != '0) || (ecc_head.skip_count != '0);
     merge_ecc_skipped_r <= (ecc_head.skip_count != '0);
-    merge_status_r <= ecc_head.aborted ? ST_ABORT_ECC : i_sum.status;
-    merge_abort_pos_r <= ecc_head.aborted ? ecc_head.abort_pos : i_sum.abort_pos;
+    merge_status_r      <= ecc_head.aborted ? ST_ABORT_ECC : i_sum.status;
+    merge_abort_pos_r   <= ecc_head.aborted ? ecc_head.abort_pos : i_sum.abort_pos;
   end
 
   // A host abort takes the status and position, but keeps the skips
