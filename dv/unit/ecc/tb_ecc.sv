@@ -16,6 +16,7 @@ module tb_ecc;
   localparam int RATE_ROWS = 240;
   localparam int RATE_WARMUP = 16;
   localparam int LATENCY_ROWS = 40;
+  localparam int RESET_JOBS = 60;
 
   typedef struct {
     bit       active;
@@ -93,6 +94,7 @@ module tb_ecc;
   longint   lanes_checked;
   int       jobs_started;
   int       jobs_done;
+  int       job_limit;
 
   // Stimulus controls
   bit       random_on;
@@ -553,7 +555,7 @@ module tb_ecc;
       if (random_on) begin
         int slot;
         slot = $urandom_range(0, JOB_SLOTS - 1);
-        if (!slots[slot].active && !slots[slot].draining && jobs_started < RANDOM_JOBS
+        if (!slots[slot].active && !slots[slot].draining && jobs_started < job_limit
             && $urandom_range(
                 0, 3
             ) == 0) begin
@@ -620,6 +622,40 @@ module tb_ecc;
       end
       slots[slot].draining = 1'b0;
       slots[slot].active   = 1'b0;
+    end
+  endtask
+
+  // Reset with rows in the stage, then jobs from the first cycle after it
+  task automatic reset_in_traffic();
+    random_on = 1'b1;
+    gap_pct   = 20;
+    ready_pct = 80;
+    job_limit = jobs_started + RESET_JOBS;
+    repeat ($urandom_range(100, 400)) @(negedge clk);
+    random_on = 1'b0;
+    rst_n     = 1'b0;
+    repeat (4) @(negedge clk);
+    lane_queue.delete();
+    expect_queue.delete();
+    accept_cycle.delete();
+    foreach (slots[slot]) slots[slot] = '{default: 0};
+    job_pending          = 1'b0;
+    jobs_done            = jobs_started;
+    corrected_expected   = 0;
+    corrected_seen       = 0;
+    uncorrected_expected = 0;
+    uncorrected_seen     = 0;
+    @(negedge clk);
+    rst_n     = 1'b1;
+    random_on = 1'b1;
+    while (jobs_started < job_limit) @(negedge clk);
+    while (jobs_done < jobs_started && cycle < WATCHDOG - 30_000) @(negedge clk);
+    random_on = 1'b0;
+    drain();
+    $display("reset in traffic: %0d jobs and %0d lanes checked in all", jobs_done, lanes_checked);
+    if (jobs_done != jobs_started) begin
+      errors++;
+      $error("%0d jobs started, %0d ended", jobs_started, jobs_done);
     end
   endtask
 
@@ -723,6 +759,7 @@ module tb_ecc;
     lanes_checked        = 0;
     jobs_started         = 0;
     jobs_done            = 0;
+    job_limit            = RANDOM_JOBS;
     random_on            = 1'b0;
     gap_pct              = 30;
     ready_pct            = 70;
@@ -765,6 +802,7 @@ module tb_ecc;
         errors++;
         $error("%0d jobs started, %0d ended", jobs_started, jobs_done);
       end
+      reset_in_traffic();
     end
 
     if (corrected_seen != corrected_expected || uncorrected_seen != uncorrected_expected) begin
