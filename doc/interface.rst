@@ -987,8 +987,10 @@ every lane and no earlier line is waiting. Rows of different jobs and tables
 pass back to back at four lanes per cycle, and lanes are never reordered.
 
 The stage counts index positions by slot (each ``row_first`` lane that holds a
-line or has ``skip``), and keeps one ``ecc_sum_t`` per slot, cleared at
-dispatch. Under the abort policy it records the first uncorrectable row's
+line or has ``skip``) from zero at the job's first index, and keeps one
+``ecc_sum_t`` per slot, cleared at dispatch. Its positions are therefore
+relative to ``OFFS[0]``, which the fetcher returns as ``first_pos`` in its
+``summary_t``, and the completion writer adds it. Under the abort policy it records the first uncorrectable row's
 position and pulses ``ecc_stop`` with the slot to the fetcher, which then ends
 the job as it ends a killed one. Under the skip policy it counts the
 uncorrectable rows and records the first one's position. A slot's summary is

@@ -336,9 +336,10 @@ package evn_pkg;
     logic [31:0]       first_skip;
     logic [31:0]       skip_count;
     logic [31:0]       abort_pos;
+    logic [31:0]       first_pos;
   } summary_t;
 
-  // Check-stage outcome of one job, settled in index order
+  // Check-stage outcome of one job, positions counted from its first index
   typedef struct packed {
     logic        aborted;
     logic [31:0] abort_pos;
