@@ -973,13 +973,16 @@ Row                               Lanes passed to pooling
 ================================= =====================================================
 skip policy                       one lane without a line and with the row's bag flags,
                                   as a skipped index
-abort policy, first row of a bag  one lane with ``job_last`` only
+abort policy, first row of a bag  one lane with ``job_last`` only, passed later
 abort policy, later row of a bag  one lane with ``bag_last`` and ``bag_drop``, then one
-                                  with ``job_last`` only
+                                  with ``job_last`` only, passed later
 ================================= =====================================================
 
-After an abort every later lane of the job is dropped, and its ``job_last``
-lane, if not yet passed, is not passed again. The stage holds each row until
+After an abort every later lane of the job is dropped, and the ``job_last``
+lane of the table above is passed only when the job's own ``job_last`` lane
+arrives from the reorder buffer, in its place. Pooling therefore ends the job
+only after its last token has left the reorder buffer, so that no lane of the
+job is left when its slot is dispatched again (section 9.1). The stage holds each row until
 its last line has been checked, so no line of an uncorrectable row reaches
 pooling. A row leaves the stage a fixed number of cycles after its last line
 entered it, the same for rows with and without ECC, whenever pooling takes
