@@ -991,7 +991,9 @@ pass back to back at four lanes per cycle, and lanes are never reordered.
 
 The stage counts index positions by slot (each ``row_first`` lane that holds a
 line or has ``skip``) from zero at the job's first index, and keeps one
-``ecc_sum_t`` per slot, cleared at dispatch. Its positions are therefore
+``ecc_sum_t`` per slot. Dispatch sets ``aborted`` and ``skip_count`` to zero
+and ``abort_pos`` and ``first_skip`` to 0xFFFFFFFF (none), and a field is
+written only by its event. Its positions are therefore
 relative to ``OFFS[0]``, which the fetcher returns as ``first_pos`` in its
 ``summary_t``, and the completion writer adds it. Under the abort policy it records the first uncorrectable row's
 position and pulses ``ecc_stop`` with the slot to the fetcher, which then ends

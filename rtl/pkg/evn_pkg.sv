@@ -379,10 +379,23 @@ package evn_pkg;
   localparam int ECC_WORDS = LINE_BYTES / 8;
   localparam int ECC_LINE_DATA = ECC_WORDS * ECC_WORD_DATA;
 
+  // Table over D / 32, since D is a multiple of 32 for every table with rows.
+  // Entry k is ceil((4 + 16k) / 28).
   function automatic logic [NBURST_W-1:0] record_bursts_ecc(input logic [DIM_W-1:0] dim);
-    logic [DIM_W+1:0] bytes;
-    bytes = {2'b00, dim >> 1} + (DIM_W + 2)'(4 + ECC_LINE_DATA - 1);
-    return NBURST_W'(bytes / (DIM_W + 2)'(ECC_LINE_DATA));
+    logic [NBURST_W-1:0] bursts;
+    case (dim[DIM_W-1:5])
+      5'd0, 5'd1:   bursts = NBURST_W'(1);
+      5'd2, 5'd3:   bursts = NBURST_W'(2);
+      5'd4, 5'd5:   bursts = NBURST_W'(3);
+      5'd6:         bursts = NBURST_W'(4);
+      5'd7, 5'd8:   bursts = NBURST_W'(5);
+      5'd9, 5'd10:  bursts = NBURST_W'(6);
+      5'd11, 5'd12: bursts = NBURST_W'(7);
+      5'd13:        bursts = NBURST_W'(8);
+      5'd14, 5'd15: bursts = NBURST_W'(9);
+      default:      bursts = NBURST_W'(10);
+    endcase
+    return bursts;
   endfunction
 
   function automatic logic [NBURST_W-1:0] table_bursts(input logic [DIM_W-1:0] dim,
