@@ -97,6 +97,7 @@ module evn_fetch_gen
   logic       [      31:0] skips_r;
   status_e                 status_r;
   logic       [      31:0] abort_pos_r;
+  logic       [      31:0] first_pos_r;
   logic       [ SEQ_W-1:0] seq_r;
 
   gen_state_e              state_n;
@@ -528,6 +529,7 @@ module evn_fetch_gen
     o_done_sum.slot       = done_slot;
     o_done_sum.first_skip = NO_POS;
     o_done_sum.abort_pos  = NO_POS;
+    o_done_sum.first_pos  = '0;
     if (state_r == G_IDLE) begin
       case (i_bag.code)
         END_DESC:   o_done_sum.status = ST_DESC_ERROR;
@@ -547,6 +549,7 @@ module evn_fetch_gen
       o_done_sum.abort_pos  = abort_pos_n;
       o_done_sum.first_skip = first_skip_n;
       o_done_sum.skip_count = skips_n;
+      o_done_sum.first_pos  = first_pos_r;
     end
     if (i_host_abort[done_slot]) begin
       o_done_sum.status    = ST_HOST_ABORT;
@@ -580,6 +583,7 @@ module evn_fetch_gen
       skips_r      <= '0;
       status_r     <= ST_OK;
       abort_pos_r  <= NO_POS;
+      first_pos_r  <= '0;
       seq_r        <= '0;
     end else begin
       state_r <= state_n;
@@ -589,6 +593,7 @@ module evn_fetch_gen
         weighted_r   <= i_weighted[start_slot];
         policy_r     <= i_policy[start_slot];
         pos_r        <= start_pos;
+        first_pos_r  <= start_pos;
         rem_r        <= '0;
         il_r         <= i_idx_lane[start_slot] + start_pos[2:0];
         wl_r         <= i_wgt_lane[start_slot] + start_pos[3:0];

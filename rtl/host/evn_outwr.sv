@@ -240,6 +240,12 @@ module evn_outwr
   ecc_sum_t        ecc_head;
   logic            end_beat;
   logic            merge_take;
+  logic            stage_ok_r;
+  logic     [31:0] ecc_first_skip_r;
+  logic     [31:0] ecc_abort_pos_r;
+  logic     [31:0] ecc_skips_r;
+  logic            ecc_aborted_r;
+  logic     [31:0] ecc_first_skip;
   logic     [31:0] first_skip;
   logic     [31:0] merge_skips_r;
   logic     [31:0] merge_first_skip_r;
@@ -248,31 +254,45 @@ module evn_outwr
   status_e         merge_status_r;
   logic     [31:0] merge_abort_pos_r;
 
-  assign ecc_head = i_ecc_sum[rslot];
-  assign first_skip = (ecc_head.first_skip < i_sum.first_skip) ? ecc_head.first_skip :
-                                                                  i_sum.first_skip;
-  assign end_beat = vin_pop && vin.job_end && !in_vec_r && (vslot == rslot);
+  assign ecc_head   = i_ecc_sum[rslot];
+  assign end_beat   = vin_pop && vin.job_end && !in_vec_r && (vslot == rslot);
 
-  // The merge is registered a cycle ahead of the record. The check stage's
-  // summary is final once the job's end beat arrives, so a merge taken in the
-  // cycle of that beat or later, with the same summary at the head, is valid.
+  // The merge takes two registered steps ahead of the record. The check
+  // stage's summary is final once the job's end beat arrives, so a merge
+  // started in the cycle of that beat or later, with the same summary at the
+  // head throughout, is valid.
   assign merge_take = i_sum_valid && !rec_go && (ended_r[rslot] || end_beat);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
+      stage_ok_r <= 1'b0;
       merge_ok_r <= 1'b0;
     end else begin
-      merge_ok_r <= merge_take;
+      stage_ok_r <= merge_take;
+      merge_ok_r <= stage_ok_r && i_sum_valid && !rec_go;
     end
   end
 
+  // Check-stage positions count from the job's first index
+  assign ecc_first_skip = (ecc_head.skip_count != '0) ? ecc_head.first_skip + i_sum.first_pos :
+                                                         NO_POS;
+
   always_ff @(posedge i_clk) begin
-    merge_skips_r       <= i_sum.skip_count + ecc_head.skip_count;
+    ecc_first_skip_r <= ecc_first_skip;
+    ecc_abort_pos_r  <= ecc_head.abort_pos + i_sum.first_pos;
+    ecc_skips_r      <= ecc_head.skip_count;
+    ecc_aborted_r    <= ecc_head.aborted;
+  end
+
+  assign first_skip = (ecc_first_skip_r < i_sum.first_skip) ? ecc_first_skip_r : i_sum.first_skip;
+
+  always_ff @(posedge i_clk) begin
+    merge_skips_r       <= i_sum.skip_count + ecc_skips_r;
     merge_first_skip_r  <= first_skip;
-    merge_skipped_r     <= (i_sum.skip_count != '0) || (ecc_head.skip_count != '0);
-    merge_ecc_skipped_r <= (ecc_head.skip_count != '0);
-    merge_status_r      <= ecc_head.aborted ? ST_ABORT_ECC : i_sum.status;
-    merge_abort_pos_r   <= ecc_head.aborted ? ecc_head.abort_pos : i_sum.abort_pos;
+    merge_skipped_r     <= (i_sum.skip_count != '0) || (ecc_skips_r != '0);
+    merge_ecc_skipped_r <= (ecc_skips_r != '0);
+    merge_status_r      <= ecc_aborted_r ? ST_ABORT_ECC : i_sum.status;
+    merge_abort_pos_r   <= ecc_aborted_r ? ecc_abort_pos_r : i_sum.abort_pos;
   end
 
   // A host abort takes the status and position, but keeps the skips
@@ -584,14 +604,11 @@ module evn_outwr
   a_record_in_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) rec_go |-> live_r[rslot]);
   a_merge_final :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) rec_go |-> $stable(
-      ecc_head
-  ) && $stable(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) rec_go |-> (ecc_head == $past(
+      ecc_head, 2
+  )) && $stable(
       i_sum
   ));
-  a_ecc_no_skip_position :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    merge_take && (ecc_head.skip_count == '0) |-> (ecc_head.first_skip == NO_POS));
   a_ecc_abort_alone :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     merge_take && ecc_head.aborted |-> (ecc_head.skip_count == '0) && (i_sum.skip_count == '0));
