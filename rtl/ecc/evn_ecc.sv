@@ -587,7 +587,9 @@ module evn_ecc
   // ==========================================================================
   // Entries past the commit pointer belong to the row still open. A row
   // found bad is written again from the commit pointer with its flag lanes.
-  rel_t                            buffer_r    [BANKS][BANK_ROWS];
+  // The buffer is packed so that synthesis builds it from flops, because it
+  // takes eight writes and four reads a cycle, which no RAM macro can do.
+  rel_t [BANKS-1:0][BANK_ROWS-1:0] buffer_r;
   logic [PTR_W-1:0]                head_r;
   logic [PTR_W-1:0]                head_nxt;
   logic [PTR_W-1:0]                commit_r;
