@@ -287,6 +287,7 @@ module evn_ecc
   logic [           31:0]            row_pos_nxt;
 
   logic [      LANES-1:0]            live;
+  logic [      LANES-1:0]            end_pass;
   logic [      LANES-1:0]            row_bad;
   logic [      LANES-1:0]            ends_bad;
   logic [      LANES-1:0]            bad_end;
@@ -316,6 +317,8 @@ module evn_ecc
     row_pos_nxt   = row_pos_r;
     for (int lane = 0; lane < LANES; lane++) begin
       live[lane] = a_valid_r[lane] && !dead_nxt[a_lane_r[lane].slot];
+      end_pass[lane] = a_valid_r[lane] && dead_nxt[a_lane_r[lane].slot]
+          && a_lane_r[lane].row_last && a_lane_r[lane].job_last;
       row_bad[lane] = (live[lane] && a_bad_r[lane]) || (!a_lane_r[lane].row_first && bad_running);
       bad_running = row_bad[lane];
       bad_end[lane] = live[lane] && a_lane_r[lane].row_last && row_bad[lane];
@@ -404,7 +407,16 @@ module evn_ecc
       flag.row_first = 1'b1;
       flag.row_last  = 1'b1;
       flag.data      = '0;
-      if (!live[lane]) begin
+      // An aborted job ends only with its own last lane, so that none of its
+      // rows is still on the way when the slot is dispatched again.
+      if (end_pass[lane]) begin
+        out_count[lane]             = 2'd1;
+        out_lane[lane]              = {flag, flag};
+        out_lane[lane][0].bag_first = 1'b0;
+        out_lane[lane][0].bag_last  = 1'b0;
+        out_lane[lane][0].bag_drop  = 1'b0;
+        out_lane[lane][0].job_last  = 1'b1;
+      end else if (!live[lane]) begin
         out_count[lane] = 2'd0;
       end else if (ends_bad[lane] && !a_lane_r[lane].row_last) begin
         out_count[lane] = 2'd0;
@@ -413,13 +425,13 @@ module evn_ecc
         if (!cfg_abort_r[a_lane_r[lane].slot]) begin
           out_count[lane] = 2'd1;
         end else if (a_lane_r[lane].bag_first) begin
-          out_count[lane]             = 2'd1;
+          out_count[lane]             = a_lane_r[lane].job_last ? 2'd1 : 2'd0;
           out_lane[lane][0].bag_first = 1'b0;
           out_lane[lane][0].bag_last  = 1'b0;
           out_lane[lane][0].bag_drop  = 1'b0;
           out_lane[lane][0].job_last  = 1'b1;
         end else begin
-          out_count[lane]             = 2'd2;
+          out_count[lane]             = a_lane_r[lane].job_last ? 2'd2 : 2'd1;
           out_lane[lane][0].bag_first = 1'b0;
           out_lane[lane][0].bag_last  = 1'b1;
           out_lane[lane][0].bag_drop  = 1'b1;
@@ -765,8 +777,11 @@ module evn_ecc
   end
 
   // dead slots pass nothing, and stops name abort-policy jobs
-  a_dead_quiet :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (out_count[0] != 2'd0) |-> live[0]);
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_dead_check
+    a_dead_quiet :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (out_count[lane] != 2'd0) |-> live[lane] || end_pass[lane]);
+  end
   a_stop_policy :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_stop_valid |-> cfg_abort_r[o_stop_slot] && dead_r[o_stop_slot]);
