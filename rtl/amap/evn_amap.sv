@@ -65,12 +65,9 @@ module evn_amap
   logic [   SLOTS-1:0][    STRIDE_W-1:0] slot_stride_r;
   logic [   SLOTS-1:0][    NBURST_W-1:0] slot_bursts_r;
 
-  // A job with rows has a D that is a multiple of 32, so the burst count is
-  // taken from the upper bits of D and the ECC record's divide by 28 becomes
-  // a table of sixteen entries.
   logic [NBURST_W-1:0]                   job_bursts;
 
-  assign job_bursts = table_bursts({i_job.dim[DIM_W-1:5], 5'd0}, i_job.ecc);
+  assign job_bursts = table_bursts(i_job.dim, i_job.ecc);
 
   always_ff @(posedge i_clk) begin
     if (i_job_valid) begin
