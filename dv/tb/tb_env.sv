@@ -31,6 +31,7 @@ class job_spec;
   int unsigned      weight_error_pos              [$];
   int unsigned      write_error_bag               [$];
   int unsigned      offs_shift;
+  int unsigned      first_position;
   int unsigned      idx_shift;
   int unsigned      wgt_shift;
   int unsigned      out_shift;
@@ -1002,7 +1003,7 @@ function automatic job_info build_job(job_spec s);
 
   // Offsets
   offs = alloc_data(4 * (bags + 1) + 4) + 4 * $urandom_range(3) + s.offs_shift;
-  sum  = 0;
+  sum  = s.first_position;
   for (int b = 0; b <= bags; b++) begin
     int unsigned value;
     value = s.offset_override.exists(b) ? s.offset_override[b] : sum;
@@ -1013,8 +1014,12 @@ function automatic job_info build_job(job_spec s);
   end
 
   // Indices and weights
-  idx = alloc_data(4 * total + 4) + 4 * $urandom_range(7) + s.idx_shift;
-  wgt = alloc_data(2 * total + 2) + 2 * $urandom_range(15) + s.wgt_shift;
+  // Position p of the job sits at array entry first_position + p, because the
+  // engine reads the arrays at OFFS[b] and OFFS[0] need not be zero.
+  idx = alloc_data(4 * (s.first_position + total) + 4) + 4 * $urandom_range(7) + s.idx_shift;
+  wgt = alloc_data(2 * (s.first_position + total) + 2) + 2 * $urandom_range(15) + s.wgt_shift;
+  idx += 4 * s.first_position;
+  wgt += 2 * s.first_position;
   for (int p = 0; p < total; p++) begin
     int unsigned value;
     if (s.index_override.exists(p)) value = s.index_override[p];
