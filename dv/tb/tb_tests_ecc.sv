@@ -150,7 +150,9 @@ endtask
 // Two flips in one checked word give an even syndrome. Five and seven
 // flips in the check byte give the unused odd weights. The abort jobs put
 // the bad row at the first position of a bag, inside a bag, at the last
-// position of the job and at position 0, with later jobs in flight.
+// position of the job and at position 0, with later jobs in flight. Four
+// more jobs start at OFFS[0] = 37 with the bad row at position 13, under
+// each policy, with and without an index read error at position 22.
 task automatic ecc_flip_double(table_info t, int unsigned row);
   int unsigned word;
   int unsigned first;
@@ -226,6 +228,18 @@ task automatic test_ecc_double_bit();
   specs.push_back(ecc_spec(tables[1], bad, 7, 1'b0, 1'b0));
   specs.push_back(ecc_spec(tables[1], bad, 7, 1'b1, 1'b0));
 
+  // OFFS[0] = 37, each policy with and without a later index read error
+  for (int i = 0; i < 4; i++) begin
+    job_spec s;
+    rows.delete();
+    ecc_fill_rows(t, rows, 30, marked);
+    rows.insert(13, 2 + i);
+    s                = ecc_spec(t, rows, 8, i >= 2, i == 1);
+    s.first_position = 37;
+    if (i % 2 == 1) s.index_error_pos.push_back(22);
+    specs.push_back(s);
+  end
+
   // +ECC_JOBS=mask (hex) keeps only the chosen jobs, to narrow a failure
   if ($value$plusargs("ECC_JOBS=%h", keep_mask)) begin
     foreach (specs[i]) if (keep_mask[i]) kept.push_back(specs[i]);
@@ -235,7 +249,7 @@ task automatic test_ecc_double_bit();
   start_monitor();
   enable_engine();
   run_jobs(specs);
-  ecc_finish(0, kept.size() == 0 ? 2 * 14 + 6 : 0);
+  ecc_finish(0, kept.size() == 0 ? 2 * 14 + 6 + 4 : 0);
 endtask
 
 // ==========================================================================
@@ -309,7 +323,8 @@ endtask
 // Jobs alternate between ECC and plain tables of several D and are posted
 // together, so rows of different tables meet in the check stage. The ECC
 // rows carry single flips, and one ECC job has a double error under the
-// skip policy.
+// skip policy. CTRL.CLEAR then zeroes the ECC counters, and one more job
+// counts from zero.
 task automatic test_ecc_mixed_tables();
   int unsigned dims  [6] = '{32, 32, 128, 128, 64, 256};
   bit          ecc   [6] = '{1'b1, 1'b0, 1'b1, 1'b0, 1'b1, 1'b0};
@@ -355,6 +370,21 @@ task automatic test_ecc_mixed_tables();
   enable_engine();
   run_jobs(specs);
   ecc_finish(flips / 4, 2);
+
+  // Clear the counters, then count again from zero
+  reg_write(REG_CTRL, (32'(1) << CTRL_ENABLE) | (32'(1) << CTRL_CLEAR));
+  check_ecc_counters();
+  begin
+    int unsigned rows  [$];
+    bit          marked[int unsigned];
+    for (int unsigned r = 0; r < 8; r++) rows.push_back(r);
+    rows.push_back(40);
+    marked[40] = 1'b1;
+    ecc_fill_rows(tables[2], rows, 16, marked);
+    ecc_shuffle(rows);
+    run_jobs('{ecc_spec(tables[2], rows, 6, 1'b0, 1'b0)});
+  end
+  ecc_finish(8, 1);
 endtask
 
 // ==========================================================================

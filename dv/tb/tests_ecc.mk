@@ -12,7 +12,8 @@ top_ecc_single_bit_ARGS  := +TEST=ecc_single_bit
 top_ecc_single_bit_SEED  := 151
 top_ecc_single_bit_RANDSTATE := evn_top
 
-# Double-bit and odd-weight errors under the skip and the abort policy
+# Double-bit and odd-weight errors under the skip and the abort policy, also
+# in jobs whose OFFS[0] is not zero
 TESTS += top_ecc_double_bit
 top_ecc_double_bit_FILES := dv/tb/top.f
 top_ecc_double_bit_TOP   := tb_top
@@ -30,7 +31,8 @@ top_ecc_unused_bytes_ARGS  := +TEST=ecc_unused_bytes
 top_ecc_unused_bytes_SEED  := 153
 top_ecc_unused_bytes_RANDSTATE := evn_top
 
-# ECC and plain tables of several D in back-to-back jobs
+# ECC and plain tables of several D in back-to-back jobs, then a clear of the
+# ECC counters and one more job
 TESTS += top_ecc_mixed_tables
 top_ecc_mixed_tables_FILES := dv/tb/top.f
 top_ecc_mixed_tables_TOP   := tb_top
