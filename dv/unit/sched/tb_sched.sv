@@ -48,8 +48,10 @@ module tb_sched #(
   int t_ccdl = T_CCDL_CK;
 
   // Worst cost in engine cycles of one request ahead of an aged one: write
-  // recovery, precharge, activate, nine bursts at tCCD_L and a bus turnaround.
-  localparam int REQUEST_COST = (T_WR_CK + T_RP_CK + T_RCD_CK + 9 * T_CCDL_CK + T_WTRL_CK) / 2;
+  // recovery, precharge, activate, a piece of the largest record at tCCD_L
+  // and a bus turnaround.
+  localparam int REQUEST_COST = (T_WR_CK + T_RP_CK + T_RCD_CK + MAX_REC_BURSTS * T_CCDL_CK
+                                 + T_WTRL_CK) / 2;
 
   // Forced bank to REFPB in tCK from the force cycle: a piece started one
   // cycle late ends its bursts at tCCD_L, the bank precharges at the latest
@@ -254,6 +256,7 @@ module tb_sched #(
   bit                             stream_on;
   int                             stream_bank_lo;
   int                             stream_bank_hi;
+  int                             stream_bursts;
   int                             refuse_pct;
   bit                             gen_on;
   int                             gen_left;
@@ -323,6 +326,7 @@ module tb_sched #(
   int                             last_done;
   int                             max_wait;
   int                             ap_count;
+  int                             longest_pieces;
   int                             changed_reads;
   bit                             col_at             [int];
   int                             first_rd_bank      [      MAX_BANKS];
@@ -943,6 +947,7 @@ module tb_sched #(
     tag_next  = (tag_next + item.count) % TAG_SPACE;
     reqs[id]  = r;
     drv_rd_id = id;
+    if (item.count == MAX_REC_BURSTS) longest_pieces++;
     rd_credits--;
     rd_valid <= 1'b1;
     rd <= '{
@@ -1035,12 +1040,12 @@ module tb_sched #(
       void'(stim_q.pop_front());
     end
 
-    if (stim_go && stream_on && !took_rd && rd_credits > 0 && tags_free(2)) begin
+    if (stim_go && stream_on && !took_rd && rd_credits > 0 && tags_free(stream_bursts)) begin
       item.write = 1'b0;
       item.bank  = $urandom_range(stream_bank_lo, stream_bank_hi);
       item.row   = $urandom_range(0, 3);
-      item.count = 2;
-      item.col   = 2 * $urandom_range(0, 31);
+      item.count = stream_bursts;
+      item.col   = stream_bursts * $urandom_range(0, 64 / stream_bursts - 1);
       item.data  = '0;
       item.mask  = '0;
       start_read(item);
@@ -1959,7 +1964,7 @@ module tb_sched #(
       push_read(bank, 6, (2 * i) % 62, 2);
       wait_cycles(3);
     end
-    push_read(bank, 13, 0, 3);
+    push_read(bank, 13, 0, MAX_REC_BURSTS);
     while (stim_q.size() != 0) @(posedge clk);
     wait_cycles(1);
     id = -1;
@@ -2073,8 +2078,8 @@ module tb_sched #(
     int cut_after;
     int drains;
     bit last_drain;
-    t_piece = T_RP_CK + ((T_RAS_CK > T_RCD_CK + 8 * T_CCDL_CK + T_RTP_CK) ?
-                         T_RAS_CK : T_RCD_CK + 8 * T_CCDL_CK + T_RTP_CK);
+    t_piece = T_RP_CK + ((T_RAS_CK > T_RCD_CK + (MAX_REC_BURSTS - 1) * T_CCDL_CK + T_RTP_CK) ?
+                         T_RAS_CK : T_RCD_CK + (MAX_REC_BURSTS - 1) * T_CCDL_CK + T_RTP_CK);
     if (t_piece < T_RC_CK) t_piece = T_RC_CK;
     t_write = T_RP_CK + ((T_RAS_CK > T_RCD_CK + T_WR_CK) ? T_RAS_CK : T_RCD_CK + T_WR_CK);
     if (t_write < T_RC_CK) t_write = T_RC_CK;
@@ -2190,6 +2195,10 @@ module tb_sched #(
     if (!$value$plusargs("AGE=%d", age_cap)) age_cap = 256;
     if (!$value$plusargs("COUNT=%d", count)) count = 3000;
     if (!$value$plusargs("REFUSE=%d", refuse_pct)) refuse_pct = 0;
+    if (!$value$plusargs("STREAM_BURSTS=%d", stream_bursts)) stream_bursts = 2;
+    if (stream_bursts < 1 || stream_bursts > MAX_REC_BURSTS) begin
+      $fatal(1, "stream pieces of %0d bursts, outside 1 to %0d", stream_bursts, MAX_REC_BURSTS);
+    end
     trace = $test$plusargs("TRACE");
     if ($value$plusargs("TCCD_S=%d", t_ccds)) $display("timing: tCCD_S %0d tCK", t_ccds);
     if ($value$plusargs("TCCD_L=%d", t_ccdl)) $display("timing: tCCD_L %0d tCK", t_ccdl);
@@ -2231,6 +2240,7 @@ module tb_sched #(
       busy_run[b]      = 0;
     end
     next_id = 0;
+    longest_pieces = 0;
     tag_next = 0;
     order_next = 0;
     drv_rd_id = -1;
@@ -2294,12 +2304,14 @@ module tb_sched #(
         gen_allbank_period = 8;
         gen_fence_period   = 3000;
         run_random(count, 300_000);
+        if (longest_pieces == 0) fail($sformatf("no piece of %0d bursts issued", MAX_REC_BURSTS));
       end
       "random": begin
         gen_force_period   = 400;
         gen_allbank_period = 8;
         gen_fence_period   = 3000;
         run_random(count, 300_000);
+        if (longest_pieces == 0) fail($sformatf("no piece of %0d bursts issued", MAX_REC_BURSTS));
       end
       default:        $fatal(1, "unknown test %s", test_name);
     endcase
@@ -2325,7 +2337,8 @@ module tb_sched #(
         "%s: %0d pieces, %0d writes, %0d drains, %0d refreshes, %0d fences (longest %0d cycles), %0d auto-precharges",
         test_name, rd_accepted, wr_accepted, drain_starts, rf_count, fence_count, fence_max,
         ap_count);
-    $display("%s: longest wait %0d cycles, age cap %0d", test_name, max_wait, cfg.age_cap);
+    $display("%s: longest wait %0d cycles, age cap %0d, %0d pieces of %0d bursts", test_name,
+             max_wait, cfg.age_cap, longest_pieces, MAX_REC_BURSTS);
     $display("%s: row-hit rules checked on %0d PRE offers and %0d row-miss offers", test_name,
              pre_hit_checks, hit_choice_checks);
     if (window > 0) begin

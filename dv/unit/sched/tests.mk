@@ -226,6 +226,14 @@ sched_drain_repeat_ARGS           := +TEST=drain_repeat +COUNT=40
 sched_drain_repeat_SEED           := 97
 sched_drain_repeat_RANDSTATE      := evn_sched
 
+TESTS += sched_drain_repeat_ten
+sched_drain_repeat_ten_FILES      := dv/unit/sched/sched.f
+sched_drain_repeat_ten_TOP        := tb_sched
+sched_drain_repeat_ten_C          :=
+sched_drain_repeat_ten_ARGS       := +TEST=drain_repeat +COUNT=24 +STREAM_BURSTS=10
+sched_drain_repeat_ten_SEED       := 109
+sched_drain_repeat_ten_RANDSTATE  := evn_sched
+
 TESTS += sched_stay
 sched_stay_FILES                  := dv/unit/sched/sched.f
 sched_stay_TOP                    := tb_sched
