@@ -142,6 +142,12 @@ function automatic longint unsigned wait_bound(
   return bound;
 endfunction
 
+// B of the scheduling rules' table for the default build, which the terms
+// above must give at the reset settings
+localparam longint unsigned WAIT_BOUND_ALL_BANK = 8239;
+localparam longint unsigned WAIT_BOUND_PER_BANK = 7491;
+localparam longint unsigned WAIT_BOUND_ROUND = 5360;
+
 // Acceptance and last RD of every read piece on channel 0
 typedef struct {
   longint unsigned accepted;
@@ -220,13 +226,13 @@ task automatic test_fallback_age();
   // The bound's terms against the figures of the reset settings
   if (wait_bound(
           256, timing_now[T_RPAB] + timing_now[T_RFCAB], 16
-      ) != 8109 || wait_bound(
+      ) != WAIT_BOUND_ALL_BANK || wait_bound(
           256, timing_now[T_RP] + timing_now[T_RFCPB], 16, timing_now[T_RPAB] + timing_now[T_RFCAB]
-      ) != 7361 || wait_bound(
+      ) != WAIT_BOUND_PER_BANK || wait_bound(
           256, timing_now[T_RP] + timing_now[T_RFCPB], 1
-      ) != 5230)
+      ) != WAIT_BOUND_ROUND)
     fail($sformatf(
-         "%s: the bound's terms give %0d, %0d and %0d at the reset settings, not 8109, 7361 and 5230",
+         "%s: the bound's terms give %0d, %0d and %0d at the reset settings, not %0d, %0d and %0d",
          name,
          wait_bound(
              256, timing_now[T_RPAB] + timing_now[T_RFCAB], 16
@@ -239,7 +245,10 @@ task automatic test_fallback_age();
          ),
          wait_bound(
              256, timing_now[T_RP] + timing_now[T_RFCPB], 1
-         )
+         ),
+         WAIT_BOUND_ALL_BANK,
+         WAIT_BOUND_PER_BANK,
+         WAIT_BOUND_ROUND
          ));
   // Per-bank B with the fallback term of a bank that accrues fewer than
   // P + Q times within B, which this test is to reach

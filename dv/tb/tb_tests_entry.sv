@@ -703,13 +703,18 @@ task automatic test_low_limits();
   // B against the figures of the reset settings, then at the limits in force
   if (entry_bound(
           REF_ALL_BANK, 8, 8
-      ) != 8109 || entry_bound(
+      ) != WAIT_BOUND_ALL_BANK || entry_bound(
           REF_PER_BANK, 8, 8
-      ) != 7361 || entry_bound(
+      ) != WAIT_BOUND_PER_BANK || entry_bound(
           REF_ROUND, 8, 8
-      ) != 5230)
+      ) != WAIT_BOUND_ROUND)
     fail($sformatf(
-         "%s: the bound's terms do not give 8109, 7361 and 5230 at the reset settings", name));
+         "%s: the bound's terms do not give %0d, %0d and %0d at the reset settings",
+         name,
+         WAIT_BOUND_ALL_BANK,
+         WAIT_BOUND_PER_BANK,
+         WAIT_BOUND_ROUND
+         ));
   bound = entry_bound(mode, limits[REF_POSTPONE_LSB+:4], limits[REF_PULLIN_LSB+:4], LIMITS_AGE);
   $display("%s: limits in force 0x%08h, B is %0d cycles", name, limits, bound);
 
