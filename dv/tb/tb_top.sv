@@ -494,6 +494,7 @@ module tb_top
   `include "tb_tests_deadline.sv"
   `include "tb_tests_review.sv"
   `include "tb_tests_entry.sv"
+  `include "tb_tests_ecc.sv"
   `include "tb_cover.sv"
 
   // ==========================================================================
@@ -540,6 +541,34 @@ module tb_top
         backdoor_line_t line;
         line = backdoor_q[c].pop_front();
         g_chan[c].u_ddr.poke(line.bg, line.ba, line.row, line.col, line.data);
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Stored bit flips
+  // ==========================================================================
+  // The burst must hold the reference model's bytes once flipped, which
+  // also checks the address map used to place the flip.
+  for (genvar c = 0; c < NUM_CHANNELS; c++) begin : g_flip
+    always @(posedge clk) begin
+      while (flip_q[c].size() > 0) begin
+        flip_line_t              line;
+        logic       [LINE_W-1:0] stored;
+        logic       [LINE_W-1:0] expected;
+        line   = flip_q[c].pop_front();
+        stored = g_chan[c].u_ddr.peek(line.bg, line.ba, line.row, line.col);
+        for (int i = 0; i < LINE_BYTES; i++) expected[8*i+:8] = evn_model_dev_read8(line.addr + i);
+        if ((stored ^ line.bits) !== expected) begin
+          fail($sformatf(
+               "flip at 0x%0h: channel %0d holds 0x%0h, the model 0x%0h",
+               line.addr,
+               c,
+               stored,
+               expected ^ line.bits
+               ));
+        end
+        g_chan[c].u_ddr.flip(line.bg, line.ba, line.row, line.col, line.bits);
       end
     end
   end
@@ -641,6 +670,13 @@ module tb_top
   `define TB_TEST_race_old
   `define TB_TEST_entry_window
   `define TB_TEST_low_limits
+  `define TB_TEST_ecc_single_bit
+  `define TB_TEST_ecc_double_bit
+  `define TB_TEST_ecc_unused_bytes
+  `define TB_TEST_ecc_mixed_tables
+  `define TB_TEST_ecc_dims
+  `define TB_TEST_ecc_long_bag
+  `define TB_TEST_ecc_reset
   `define TB_TEST_others
 `endif
 
@@ -965,6 +1001,55 @@ module tb_top
     end
 `endif
 
+`ifdef TB_TEST_ecc_single_bit
+  initial
+    if (selected_test() == "ecc_single_bit") begin
+      test_ecc_single_bit();
+      finish_test();
+    end
+`endif
+`ifdef TB_TEST_ecc_double_bit
+  initial
+    if (selected_test() == "ecc_double_bit") begin
+      test_ecc_double_bit();
+      finish_test();
+    end
+`endif
+`ifdef TB_TEST_ecc_unused_bytes
+  initial
+    if (selected_test() == "ecc_unused_bytes") begin
+      test_ecc_unused_bytes();
+      finish_test();
+    end
+`endif
+`ifdef TB_TEST_ecc_mixed_tables
+  initial
+    if (selected_test() == "ecc_mixed_tables") begin
+      test_ecc_mixed_tables();
+      finish_test();
+    end
+`endif
+`ifdef TB_TEST_ecc_dims
+  initial
+    if (selected_test() == "ecc_dims") begin
+      test_ecc_dims();
+      finish_test();
+    end
+`endif
+`ifdef TB_TEST_ecc_long_bag
+  initial
+    if (selected_test() == "ecc_long_bag") begin
+      test_ecc_long_bag();
+      finish_test();
+    end
+`endif
+`ifdef TB_TEST_ecc_reset
+  initial
+    if (selected_test() == "ecc_reset") begin
+      test_ecc_reset();
+      finish_test();
+    end
+`endif
 `ifdef TB_TEST_others
   initial
     if (!(selected_test() inside {
@@ -1006,7 +1091,14 @@ module tb_top
       "drain_rate",
       "race_old",
       "entry_window",
-      "low_limits"
+      "low_limits",
+      "ecc_single_bit",
+      "ecc_double_bit",
+      "ecc_unused_bytes",
+      "ecc_mixed_tables",
+      "ecc_dims",
+      "ecc_long_bag",
+      "ecc_reset"
   })) begin
       run_review_test(selected_test());
       finish_test();
