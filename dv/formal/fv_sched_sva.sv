@@ -86,24 +86,49 @@ module fv_sched_sva
   // Wait bound
   // ==========================================================================
   // With RESET_TIMING the bound is B of the scheduling rules at the reset
-  // timing table (68 tCK a piece miss, 58 a write miss, 297 a REFAB, 155 a
-  // REFPB, a tREFI of 3120, 293 cycles an SRX and 3 a PDX), for the age cap
-  // in use and the power states and power-down cycles of the wait. The
+  // timing table (a piece miss of BURSTS_MAX bursts, a write miss, 297 tCK a
+  // REFAB, 155 a REFPB, a tREFI of 3120, 293 cycles an SRX and 3 a PDX), for
+  // the age cap in use and the power states and power-down cycles of the
+  // wait. The
   // refresh settings are not seen here, so the largest B over the three modes
   // and every postpone plus pull-in limit in force is taken. All-bank mode
   // is largest at a room of 16, while per-bank mode's fallback term is not
   // monotonic in the room, so every room is tried.
 `ifndef FORMAL
+  localparam int RCD_TCK = 15;
+  localparam int RP_TCK = 15;
+  localparam int RAS_TCK = 34;
+  localparam int RC_TCK = 48;
+  localparam int RTP_TCK = 6;
+  localparam int WR_TCK = 28;
+  localparam int CCD_L_TCK = 4;
   localparam int REFAB_TCK = 297;
   localparam int REFPB_TCK = 155;
   localparam int REFI_TCK = 3120;
+
+  // Row misses of a piece and of a write, tPIECE and tWRITE
+  localparam int PIECE_OPEN_TCK = RCD_TCK + (BURSTS_MAX - 1) * CCD_L_TCK + RTP_TCK;
+  localparam int PIECE_MISS_TCK = (RP_TCK + (PIECE_OPEN_TCK > RAS_TCK ? PIECE_OPEN_TCK : RAS_TCK)
+                                   > RC_TCK) ?
+                                  RP_TCK + (PIECE_OPEN_TCK > RAS_TCK ? PIECE_OPEN_TCK : RAS_TCK) :
+                                  RC_TCK;
+  localparam int WRITE_OPEN_TCK = RCD_TCK + WR_TCK;
+  localparam int WRITE_MISS_TCK = (RP_TCK + (WRITE_OPEN_TCK > RAS_TCK ? WRITE_OPEN_TCK : RAS_TCK)
+                                   > RC_TCK) ?
+                                  RP_TCK + (WRITE_OPEN_TCK > RAS_TCK ? WRITE_OPEN_TCK : RAS_TCK) :
+                                  RC_TCK;
+
+  // B of the scheduling rules' tables for the default build, with no power
+  // state and with two self-refresh stays, in all-bank mode
+  localparam int BOUND_ALL_BANK = 8239;
+  localparam int BOUND_TWO_SRX = 8825;
 
   function automatic int unsigned reset_wait_bound(input int unsigned age, input int unsigned srx,
                                                    input int unsigned pdx, input int unsigned down);
     int unsigned fixed;
     int unsigned worst;
-    fixed = age + ((RQ_DEPTH + 1) * 68 + WQ_DEPTH * 58 + 1) / 2 + 8 + 8 * WQ_DEPTH
-            + srx * SR_EXIT + pdx * PD_EXIT;
+    fixed = age + ((RQ_DEPTH + 1) * PIECE_MISS_TCK + WQ_DEPTH * WRITE_MISS_TCK + 1) / 2 + 8
+            + 8 * WQ_DEPTH + srx * SR_EXIT + pdx * PD_EXIT;
     worst = 0;
     for (int mode = 0; mode < 3; mode++) begin
       for (int room = 1; room <= 16; room++) begin
@@ -332,13 +357,14 @@ module fv_sched_sva
     // The bound's terms against the figures of the scheduling rules for the
     // default build, with no power state and with two self-refresh stays
     initial begin
-      if (RQ_DEPTH == 64 && WQ_DEPTH == 64 && (reset_wait_bound(
+      if (RQ_DEPTH == 64 && WQ_DEPTH == 64 && BURSTS_MAX == MAX_REC_BURSTS && (reset_wait_bound(
               256, 0, 0, 0
-          ) != 8109 || reset_wait_bound(
+          ) != BOUND_ALL_BANK || reset_wait_bound(
               256, 2, 0, 0
-          ) != 8695)) begin
-        $error("wait bound of %0d and %0d cycles at the reset settings, not 8109 and 8695",
-               reset_wait_bound(256, 0, 0, 0), reset_wait_bound(256, 2, 0, 0));
+          ) != BOUND_TWO_SRX)) begin
+        $error("wait bound of %0d and %0d cycles at the reset settings, not %0d and %0d",
+               reset_wait_bound(256, 0, 0, 0), reset_wait_bound(256, 2, 0, 0), BOUND_ALL_BANK,
+               BOUND_TWO_SRX);
       end
     end
 
