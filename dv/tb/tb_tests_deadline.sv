@@ -106,11 +106,12 @@ endtask
 // pull-in limit in force (one in round-robin mode). fallback_tck is the cost
 // of one fallback REFAB, zero outside per-bank mode. power_cycles is the sum
 // of the exit terms of the power states in the wait, and power_down the
-// cycles spent in power-down, in which the ledger still accrues.
+// cycles spent in power-down, in which the ledger still accrues. N, the
+// burst count of the largest record of either format, is MAX_REC_BURSTS.
 function automatic longint unsigned wait_bound(
     int unsigned age, int unsigned refresh_tck, int unsigned ledger_room,
-    int unsigned fallback_tck = 0, int unsigned max_bursts = 9, longint unsigned power_cycles = 0,
-    longint unsigned power_down = 0);
+    int unsigned fallback_tck = 0, int unsigned max_bursts = MAX_REC_BURSTS,
+    longint unsigned power_cycles = 0, longint unsigned power_down = 0);
   longint unsigned piece_tck;
   longint unsigned write_tck;
   longint unsigned service;
@@ -153,6 +154,7 @@ typedef struct {
   longint unsigned accepted;
   longint unsigned issued;
   int              bank;
+  int              bursts;
 } bound_piece_t;
 
 bit           bound_log_on;
@@ -168,6 +170,7 @@ always @(posedge clk) begin
     entry.accepted                                         = cycle;
     entry.issued                                           = 0;
     entry.bank                                             = -1;
+    entry.bursts                                           = int'(piece.count);
     bound_open[int'(ROB_LINE_W'(piece.tag+piece.count-1))] = bound_pieces.size();
     bound_pieces.push_back(entry);
   end
@@ -200,7 +203,9 @@ end
 // issues, and its bank owes at least two above the device floor of the
 // pull-in limit, so the ledger is above its floor and pays the REFAB. Its
 // wait from acceptance to the PHY cycle of its last RD, which is one cycle
-// after the grant, is held to B with every refresh costed as a REFAB.
+// after the grant, is held to B with every refresh costed as a REFAB. The
+// stride keeps every record inside one page, so each row is one piece of
+// the record's full burst count.
 localparam int unsigned FALLBACK_POSTPONE = 4;
 localparam int unsigned FALLBACK_PULLIN = 2;
 localparam int unsigned FALLBACK_AGE = 256;
@@ -208,7 +213,12 @@ localparam int unsigned FALLBACK_JOBS = 6;
 localparam int unsigned FALLBACK_REFABS = 3;
 
 task automatic test_fallback_age();
-  string           name;
+  fallback_age_run("fallback REFAB with a read past the age cap", 128, 1'b0, 4096, 4,
+                   FALLBACK_JOBS);
+endtask
+
+task automatic fallback_age_run(string name, int unsigned dim, bit ecc, int unsigned rows,
+                                int unsigned stride, int unsigned job_count);
   table_info       t;
   job_spec         specs    [$];
   int unsigned     every_row[$];
@@ -218,7 +228,7 @@ task automatic test_fallback_age();
   int              at_floor;
   int              refabs;
   int              over;
-  name = "fallback REFAB with a read past the age cap";
+  int              longest;
   timing_set.delete();
   start_phase(ref_ctrl_value(1'b1, REF_PER_BANK, FALLBACK_POSTPONE, FALLBACK_PULLIN, 0));
   reg_write(REG_SCHED_AGE, FALLBACK_AGE);
@@ -262,7 +272,7 @@ task automatic test_fallback_age();
     fail($sformatf("%s: B of %0d cycles is outside the range of its fallback term", name, bound));
   $display("%s: B is %0d cycles", name, bound);
 
-  t = new_table(0, 34'h0010_0000, 4096, 128, 4);
+  t = new_table(0, 34'h0010_0000, rows, dim, stride, ecc);
   load_table(t, every_row);
   program_table(t);
   enable_engine();
@@ -271,7 +281,7 @@ task automatic test_fallback_age();
   bound_log_on = 1'b1;
   clear_power_events();
   power_log_on = 1'b1;
-  for (int i = 0; i < FALLBACK_JOBS; i++) specs.push_back(new_spec(0, 64, 48, 64, i[0]));
+  for (int i = 0; i < job_count; i++) specs.push_back(new_spec(0, 64, 48, 64, i[0]));
   run_jobs(specs);
   wait_jobs(1_000_000);
   wait_cycles(64);
@@ -284,8 +294,10 @@ task automatic test_fallback_age();
   refabs       = 0;
   over         = 0;
   worst        = 0;
+  longest      = 0;
   foreach (bound_pieces[p]) begin
     longint unsigned elapsed;
+    if (bound_pieces[p].bursts == int'(t.bursts)) longest++;
     if (bound_pieces[p].issued == 0) begin
       fail($sformatf(
            "%s: piece accepted in cycle %0d has no RD at the PHY", name, bound_pieces[p].accepted));
@@ -326,8 +338,16 @@ task automatic test_fallback_age();
     end
   end
   $display(
-      "%s: %0d pieces, %0d fallback REFAB, %0d reads past the age cap across one, %0d more with the bank near the floor, longest wait %0d cycles",
-      name, bound_pieces.size(), refabs, reached, at_floor, worst - 1);
+      "%s: %0d pieces, %0d of %0d bursts, %0d fallback REFAB, %0d reads past the age cap across one, %0d more with the bank near the floor, longest wait %0d cycles",
+      name, bound_pieces.size(), longest, t.bursts, refabs, reached, at_floor, worst - 1);
+  if (longest != bound_pieces.size())
+    fail($sformatf(
+         "%s: %0d of %0d pieces carry the record's %0d bursts",
+         name,
+         longest,
+         bound_pieces.size(),
+         t.bursts
+         ));
   if (refabs < int'(FALLBACK_REFABS))
     fail($sformatf(
          "%s: %0d fallback REFAB, %0d needed, so the case was not reached",
