@@ -495,6 +495,7 @@ module tb_top
   `include "tb_tests_review.sv"
   `include "tb_tests_entry.sv"
   `include "tb_tests_ecc.sv"
+  `include "tb_tests_ecc_policy.sv"
   `include "tb_cover.sv"
 
   // ==========================================================================
@@ -677,6 +678,10 @@ module tb_top
   `define TB_TEST_ecc_dims
   `define TB_TEST_ecc_long_bag
   `define TB_TEST_ecc_reset
+  `define TB_TEST_ecc_policy_inflight
+  `define TB_TEST_ecc_first_error
+  `define TB_TEST_ecc_race
+  `define TB_TEST_ecc_wait_worst
   `define TB_TEST_others
 `endif
 
@@ -1050,6 +1055,34 @@ module tb_top
       finish_test();
     end
 `endif
+`ifdef TB_TEST_ecc_policy_inflight
+  initial
+    if (selected_test() == "ecc_policy_inflight") begin
+      test_ecc_policy_inflight();
+      finish_test();
+    end
+`endif
+`ifdef TB_TEST_ecc_first_error
+  initial
+    if (selected_test() == "ecc_first_error") begin
+      test_ecc_first_error();
+      finish_test();
+    end
+`endif
+`ifdef TB_TEST_ecc_race
+  initial
+    if (selected_test() == "ecc_race") begin
+      test_ecc_race();
+      finish_test();
+    end
+`endif
+`ifdef TB_TEST_ecc_wait_worst
+  initial
+    if (selected_test() == "ecc_wait_worst") begin
+      test_ecc_wait_worst();
+      finish_test();
+    end
+`endif
 `ifdef TB_TEST_others
   initial
     if (!(selected_test() inside {
@@ -1098,7 +1131,11 @@ module tb_top
       "ecc_mixed_tables",
       "ecc_dims",
       "ecc_long_bag",
-      "ecc_reset"
+      "ecc_reset",
+      "ecc_policy_inflight",
+      "ecc_first_error",
+      "ecc_race",
+      "ecc_wait_worst"
   })) begin
       run_review_test(selected_test());
       finish_test();
