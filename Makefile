@@ -90,7 +90,9 @@ test: $(addprefix $(BUILD)/test/,$(addsuffix .status,$(TEST_ORDER)))
 	[ $$fail -eq 0 ]
 
 # Printed performance runs, outside CI: the all-bank and round-robin runs,
-# the ratios with their information lines and the timing sweep
+# the ratios with their information lines, the timing sweep and the gated
+# reads with ECC records, whose lowest channel is printed beside the gated
+# run's (a run of the ratios' inputs)
 .PHONY: perf
 perf: $(addprefix $(BUILD)/test/,$(addsuffix .status,$(PERF_TESTS)))
 	@pass=0; fail=0; \
@@ -99,6 +101,11 @@ perf: $(addprefix $(BUILD)/test/,$(addsuffix .status,$(PERF_TESTS)))
 	  else fail=$$((fail + 1)); fi; \
 	done; \
 	grep -h 'throughput ratio\|utilization' $(addprefix $(BUILD)/test/,$(addsuffix .log,$(filter perf_ratio_%,$(PERF_TESTS)))); \
+	for name in perf_reads_per_bank perf_reads_per_bank_ecc; do \
+	  line=$$(grep -h 'lowest channel' $(BUILD)/test/$$name.log 2>/dev/null); \
+	  if [ -n "$$line" ]; then echo "$$name: $$line"; \
+	  else echo "$$name: no utilization line"; fail=$$((fail + 1)); fi; \
+	done; \
 	echo "$$pass passed, $$fail failed"; \
 	[ $$fail -eq 0 ]
 

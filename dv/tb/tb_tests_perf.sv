@@ -72,8 +72,18 @@ function automatic void backdoor_write(longint unsigned addr, logic [LINE_W-1:0]
 endfunction
 
 function automatic void backdoor_record(table_info t, int unsigned row);
-  logic [15:0] scale;
-  logic [15:0] bias;
+  logic         [15:0] scale;
+  logic         [15:0] bias;
+  byte unsigned        bytes [];
+  if (t.ecc) begin
+    random_record(t.dim, bytes, 11, 17, 1'b1);
+    for (int k = 0; k < t.bursts; k++) begin
+      logic [LINE_W-1:0] line;
+      for (int i = 0; i < LINE_BYTES; i++) line[8*i+:8] = bytes[LINE_BYTES*k+i];
+      backdoor_write(t.base + 32 * (longint'(row) * t.stride + k), line);
+    end
+    return;
+  end
   scale = rand_fp16(11, 17);
   bias  = rand_fp16(11, 17);
   for (int k = 0; k < t.bursts; k++) begin
@@ -125,6 +135,7 @@ task automatic test_perf();
   int unsigned            value;
   bit                     gate;
   bit                     sweep;
+  bit                     ecc;
   table_info              t;
   int unsigned            update_rows  [           $];
   int unsigned            fewest_ahead;
@@ -150,6 +161,7 @@ task automatic test_perf();
   if (!$value$plusargs("PERF_UPDATES=%d", percent)) percent = 0;
   gate  = $test$plusargs("PERF_GATE");
   sweep = $test$plusargs("PERF_SWEEP");
+  ecc   = $test$plusargs("PERF_ECC");
   if (!$value$plusargs("PERF_WARMUP=%d", warmup)) warmup = PERF_WARMUP;
   window = sweep ? PERF_SWEEP_WINDOW : PERF_WINDOW;
   if ($value$plusargs("PERF_WINDOW=%d", value)) window = value;
@@ -166,7 +178,13 @@ task automatic test_perf();
   endcase
   if (gate && (sweep || window < PERF_WINDOW))
     $fatal(1, "a gated run measures %0d cycles", PERF_WINDOW);
+
+  // The gated runs keep plain records. The row updates write plain records,
+  // so they are not run on an ECC table.
+  if (ecc && (gate || percent > 0))
+    $fatal(1, "a run with ECC records is neither gated nor given row updates");
   label = $sformatf("refresh %s, %0d%% row updates", refresh, percent);
+  if (ecc) label = {label, ", ECC records"};
 
   // Not a conditional between string literals, whose shorter arm Verilator
   // pads with spaces
@@ -182,7 +200,7 @@ task automatic test_perf();
       timing_now[T_RFCPB], warmup, window);
 
   // Table, and update rows that no job reads
-  t = new_table(0, 0, PERF_TABLE_BYTES / 96, 128, 3);
+  t = new_table(0, 0, PERF_TABLE_BYTES / 96, 128, 3, ecc);
   program_table(t);
   perf_row_seen.delete();
   perf_update_row.delete();
@@ -298,4 +316,5 @@ task automatic test_perf();
   wait_jobs(1_000_000);
   check_burst_counters();
   compare_refresh_counters();
+  if (ecc) check_ecc_counters();
 endtask

@@ -53,6 +53,10 @@ $(eval $(call perf_test,perf_updates_round_robin,52,+PERF_REFRESH=round_robin +P
 $(eval $(call perf_ratio,perf_ratio_reads_modes,perf_reads,per_bank all_bank round_robin,PERF_TESTS))
 $(eval $(call perf_ratio,perf_ratio_updates_modes,perf_updates,per_bank all_bank round_robin,PERF_TESTS))
 
+# The gated reads with ECC records at D = 128, which take three bursts as
+# plain records do. make perf prints its utilization beside the gated run's.
+$(eval $(call perf_test,perf_reads_per_bank_ecc,51,+PERF_REFRESH=per_bank +PERF_ECC,PERF_TESTS))
+
 $(eval $(call perf_test,perf_sweep_faw5_rrd1,53,+PERF_SWEEP +PERF_FAW=5 +PERF_RRD=1,PERF_TESTS))
 $(eval $(call perf_test,perf_sweep_faw10_rrd2,53,+PERF_SWEEP +PERF_FAW=10 +PERF_RRD=2,PERF_TESTS))
 $(eval $(call perf_test,perf_sweep_faw30_rrd6,53,+PERF_SWEEP +PERF_FAW=30 +PERF_RRD=6,PERF_TESTS))
