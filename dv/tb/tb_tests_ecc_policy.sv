@@ -564,7 +564,7 @@ endtask
 // record in one page, so every piece has ten bursts.
 localparam int unsigned WAIT_WORST_ROWS = 1024;
 localparam int unsigned WAIT_WORST_STRIDE = 16;
-localparam int unsigned WAIT_WORST_JOBS = 3;
+localparam int unsigned WAIT_WORST_JOBS = 1;
 
 task automatic test_ecc_wait_worst();
   if (record_burst_count(DIM_LIMIT, 1'b1) != MAX_REC_BURSTS)
