@@ -2,13 +2,21 @@
 # ============================================================================
 # draw.sh : draw mutant lines and faults into the table
 # ============================================================================
-# Usage: dv/mutants/draw.sh [SEED [COUNT]]
+# Usage: dv/mutants/draw.sh [--since COMMIT] [SEED [COUNT]]
 # Reads the RTL as committed at HEAD. A later draw with another seed only
-# appends rows, and skips lines already in the table.
+# appends rows, and skips lines already in the table. With --since, only
+# lines added or changed between COMMIT and HEAD are drawn.
 set -euo pipefail
 export LC_ALL=C
 cd "$(dirname "$0")/../.."
 
+since=
+if [ "${1:-}" = --since ]; then
+  since=${2:?"draw.sh: --since needs a commit"}
+  git rev-parse --verify -q "$since^{commit}" >/dev/null ||
+    { echo "draw.sh: no commit $since" >&2; exit 1; }
+  shift 2
+fi
 seed=${1:-evora-nmp-mutants}
 count=${2:-30}
 table=dv/mutants/mutants.tsv
@@ -25,6 +33,7 @@ unit_of() {
     rtl/chan/evn_cmdarb*.sv | rtl/chan/evn_refresh*.sv) echo cmdref ;;
     rtl/rob/*)                           echo rob ;;
     rtl/pool/*)                          echo pool ;;
+    rtl/ecc/*)                           echo ecc ;;
     rtl/top/*)                           echo top ;;
   esac
 }
@@ -165,6 +174,27 @@ candidates() {
   done
 }
 
+# Lines of HEAD added or changed since a commit, as file and line
+changed_lines() {
+  git diff -U0 --no-color --no-renames "$1" HEAD -- rtl | awk '
+    /^\+\+\+ / { file = substr($0, 7); next }
+    /^@@ / {
+      split($3, span, ","); first = substr(span[1], 2) + 0
+      lines = (2 in span) ? span[2] + 0 : 1
+      for (i = 0; i < lines; i++) print file "\t" first + i
+    }'
+}
+
+# Candidates on the changed lines only, when a commit is given
+limit_lines() {
+  if [ -z "$since" ]; then
+    cat
+  else
+    awk -F'\t' 'FILENAME == ARGV[1] { changed[$0] = 1; next } (($2 "\t" $3) in changed)' \
+      <(changed_lines "$since") -
+  fi
+}
+
 # ============================================================================
 # Shares per unit and class
 # ============================================================================
@@ -219,7 +249,7 @@ random_bytes() {
 work=$(mktemp -d)
 trap 'rm -rf "$work"' EXIT
 
-candidates | sort -u >"$work/all"
+candidates | limit_lines | sort -u >"$work/all"
 touch "$work/taken"
 [ -f "$table" ] && awk -F'\t' '!/^#/ && NF >= 8 { print $3 "\t" $6 }' "$table" >"$work/taken"
 awk -F'\t' 'FILENAME == ARGV[1] { taken[$0] = 1; next } !(($2 "\t" $5) in taken)' \

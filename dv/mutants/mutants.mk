@@ -3,8 +3,8 @@
 # ============================================================================
 
 # Units whose rows run in CI, out of host, amap, common, sched, cmdref, rob,
-# pool and top
-MUTANT_UNITS    ?= host amap common sched cmdref rob pool top
+# pool, ecc and top
+MUTANT_UNITS    ?= host amap common sched cmdref rob pool ecc top
 MUTANT_TABLE    := dv/mutants/mutants.tsv
 MUTANT_DIR      := $(BUILD)/mutants
 # A row with a ninth column is waived, and that column gives the reason.
