@@ -16,7 +16,7 @@ id=$1
 limit=${MUTANT_TIMEOUT:-3600}
 copy=${MUTANT_DIR:-build/mutants}/$id
 
-IFS=$'\t' read -r _ unit file line _ old new test \
+IFS=$'\t' read -r _ unit file line _ old new test _ \
   < <(awk -F'\t' -v id="$id" '!/^#/ && $1 == id' dv/mutants/mutants.tsv)
 [ -n "${test:-}" ] || { echo "$id no such row"; exit 1; }
 test=${MUTANT_TEST:-$test}
