@@ -6,6 +6,7 @@ rtl/pkg/evn_reg_pkg.sv
 -f rtl/chan/sched.f
 -f rtl/chan/cmdref.f
 -f rtl/rob/rob.f
+-f rtl/ecc/ecc.f
 -f rtl/pool/pool.f
 rtl/top/evn_latency.sv
 rtl/top/evn_channel.sv
