@@ -220,7 +220,7 @@ $(BUILD)/synth/units_one_channel/unit_cells.rpt: $(SYNTH_SOURCES) tools/synth_un
 # one gate, the AND of the channels' init_done bits, takes a single bit.
 PNR_CONFIG := syn/pnr/config.mk
 PNR_HOOKS  := syn/pnr/corner_report.tcl
-PNR_BLOCKS ?= rob amap load sched cmdarb refresh latency frontend fetch outwr stats pool_prep \
+PNR_BLOCKS ?= rob ecc amap load sched cmdarb refresh latency frontend fetch outwr stats pool_prep \
               pool_in pool_acc_slice pool_acc pool_out host channel pool
 
 # The reorder buffer is compared after one edge of reset, and an x of its RTL
@@ -233,6 +233,7 @@ rob_PNR_PARAMS     := NUM_CHANNELS=1 ROB_LINES=512
 rob_PNR_UTIL       := 40
 rob_PNR_EQ_RESET   := i_rst_n
 rob_PNR_EQ_X       := any
+ecc_PNR_TOP        := evn_ecc
 amap_PNR_TOP       := evn_amap
 amap_PNR_PARAMS    := NUM_CHANNELS=1 NUM_BANKS=16 RQ_DEPTH=64 ROB_LINES=512
 load_PNR_TOP       := evn_load
