@@ -381,7 +381,9 @@ package evn_pkg;
 
   // Table over D / 32, since D is a multiple of 32 for every table with rows.
   // Entry k is ceil((4 + 16k) / 28).
+  /* verilator lint_off UNUSEDSIGNAL */
   function automatic logic [NBURST_W-1:0] record_bursts_ecc(input logic [DIM_W-1:0] dim);
+    /* verilator lint_on UNUSEDSIGNAL */
     logic [NBURST_W-1:0] bursts;
     case (dim[DIM_W-1:5])
       5'd0, 5'd1:   bursts = NBURST_W'(1);
