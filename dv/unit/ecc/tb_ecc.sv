@@ -30,7 +30,7 @@ module tb_ecc;
     bit       bag_open;
     bit       bag_start;
     int       lanes_waiting;
-    longint   last_accept;
+    longint   end_cycle;
     bit       dead;
     int       position;
     ecc_sum_t expected_sum;
@@ -187,6 +187,21 @@ module tb_ecc;
     return lane;
   endfunction
 
+  // An aborted job's own last lane leaves as a lane with job_last only
+  function automatic void expect_dead_end(rob_rel_t lane);
+    rel_t flag;
+    flag           = to_rel(lane);
+    flag.has_line  = 1'b0;
+    flag.row_first = 1'b1;
+    flag.row_last  = 1'b1;
+    flag.bag_first = 1'b0;
+    flag.bag_last  = 1'b0;
+    flag.bag_drop  = 1'b0;
+    flag.job_last  = 1'b1;
+    flag.data      = '0;
+    expect_queue.push_back(flag);
+  endfunction
+
   // A token without a row passes as it is, unless its job has been aborted
   function automatic void add_flag_token(int slot, bit bag_first, bit bag_last, bit job_last,
                                          bit skip);
@@ -194,7 +209,10 @@ module tb_ecc;
     lane = token_lane(slot, bag_first, bag_last, job_last, skip);
     lane_queue.push_back(lane);
     slots[slot].lanes_waiting++;
-    if (slots[slot].dead) return;
+    if (slots[slot].dead) begin
+      if (job_last) expect_dead_end(lane);
+      return;
+    end
     if (skip) slots[slot].position++;
     expect_queue.push_back(to_rel(lane));
   endfunction
@@ -237,6 +255,7 @@ module tb_ecc;
         slots[slot].lanes_waiting++;
         if (!slots[slot].dead) expect_queue.push_back(to_rel(lane));
       end
+      if (slots[slot].dead && job_last) expect_dead_end(head);
       return;
     end
 
@@ -315,7 +334,10 @@ module tb_ecc;
       lane_queue.push_back(lane);
       slots[slot].lanes_waiting++;
     end
-    if (slots[slot].dead) return;
+    if (slots[slot].dead) begin
+      if (job_last) expect_dead_end(head);
+      return;
+    end
 
     corrected_expected += fixed;
     if (!bad) begin
@@ -360,9 +382,12 @@ module tb_ecc;
           expect_queue.push_back(flag);
           flag.bag_drop = 1'b0;
         end
-        flag.bag_last = 1'b0;
-        flag.job_last = 1'b1;
-        expect_queue.push_back(flag);
+        // the job's end is owed until its own last lane arrives
+        if (job_last) begin
+          flag.bag_last = 1'b0;
+          flag.job_last = 1'b1;
+          expect_queue.push_back(flag);
+        end
       end
     end
   endfunction
@@ -467,6 +492,12 @@ module tb_ecc;
       int slot;
       slot = int'(seen.slot);
       slots[slot].end_seen = 1'b1;
+      slots[slot].end_cycle = cycle;
+      if (slots[slot].lanes_waiting != 0) begin
+        errors++;
+        $error("slot %0d: job ended with %0d of its lanes not yet taken", slot,
+               slots[slot].lanes_waiting);
+      end
       if (summaries[slot] != slots[slot].expected_sum) begin
         errors++;
         $error(
@@ -533,7 +564,6 @@ module tb_ecc;
             rob_rel_t lane;
             lane = lane_queue.pop_front();
             slots[lane.slot].lanes_waiting--;
-            slots[lane.slot].last_accept = cycle;
             if (lane.row_last) accept_cycle[int'(lane.seq)] = int'(cycle);
             accepted_lanes++;
           end
@@ -542,10 +572,11 @@ module tb_ecc;
         if (measuring && cycle > measure_start + RATE_WARMUP) stalled_cycles++;
       end
 
-      // Slots free again
+      // Slots free again once the job's last lane is out, as the host frees
+      // them, with no wait for lanes that should not exist
       for (int slot = 0; slot < JOB_SLOTS; slot++) begin
-        if (slots[slot].draining && slots[slot].end_seen && slots[slot].lanes_waiting == 0
-            && cycle - slots[slot].last_accept > REUSE_GAP && slots[slot].stops == 0) begin
+        if (slots[slot].draining && slots[slot].end_seen && cycle > slots[slot].end_cycle
+            && slots[slot].stops == 0) begin
           slots[slot].draining = 1'b0;
           jobs_done++;
         end
@@ -737,6 +768,60 @@ module tb_ecc;
              first_latency);
   endtask
 
+  // All tokens of one job, with one uncorrectable row at a position or none
+  function automatic void queue_job(int slot, int bag_sizes[$], int bad_position);
+    int position;
+    position = 0;
+    foreach (bag_sizes[bag]) begin
+      for (int entry = 0; entry < bag_sizes[bag]; entry++) begin
+        add_row(slot, entry == 0, entry == bag_sizes[bag] - 1,
+                bag == bag_sizes.size() - 1 && entry == bag_sizes[bag] - 1,
+                (position == bad_position) ? 3 : 0);
+        position++;
+      end
+    end
+    slots[slot].active   = 1'b0;
+    slots[slot].draining = 1'b1;
+  endfunction
+
+  // Abort-policy jobs back to back on one ECC table, the fifth in the first
+  // job's slot as soon as that job has ended, with rows of the others still
+  // passing. The bad rows are the first of a bag, inside a bag, the job's
+  // last and the job's first.
+  task automatic abort_reuse();
+    int bad_positions[5] = '{24, 17, -1, 30, 0};
+    random_on  = 1'b0;
+    full_lanes = 1'b0;
+    gap_pct    = 10;
+    ready_pct  = 90;
+    for (int job_index = 0; job_index < 4; job_index++) begin
+      start_job(job_index, 128, 1'b1, job_index != 2, 0);
+      @(negedge clk);
+      @(negedge clk);
+      case (job_index)
+        0:       queue_job(0, '{12, 12, 12}, bad_positions[0]);
+        1:       queue_job(1, '{12, 12, 12}, bad_positions[1]);
+        2:       queue_job(2, '{10, 10, 10}, bad_positions[2]);
+        default: queue_job(3, '{8, 11, 12}, bad_positions[3]);
+      endcase
+    end
+    while (slots[0].draining) @(negedge clk);
+    if (lane_queue.size() == 0) begin
+      errors++;
+      $error("abort reuse: no rows of the other jobs left when slot 0 was freed");
+    end
+    start_job(0, 128, 1'b1, 1'b1, 0);
+    @(negedge clk);
+    @(negedge clk);
+    queue_job(0, '{8, 8, 8, 7}, bad_positions[4]);
+    while ((slots[0].draining || slots[1].draining || slots[2].draining || slots[3].draining)
+           && cycle < WATCHDOG - 30_000) begin
+      @(negedge clk);
+    end
+    drain();
+    $display("abort reuse: %0d lanes checked in all", lanes_checked);
+  endtask
+
   // ==========================================================================
   // Main sequence
   // ==========================================================================
@@ -801,6 +886,11 @@ module tb_ecc;
       if (jobs_done != jobs_started) begin
         errors++;
         $error("%0d jobs started, %0d ended", jobs_started, jobs_done);
+      end
+      abort_reuse();
+      if (jobs_done != jobs_started) begin
+        errors++;
+        $error("abort reuse: %0d jobs started, %0d ended", jobs_started, jobs_done);
       end
       reset_in_traffic();
     end
