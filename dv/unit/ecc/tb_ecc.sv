@@ -488,7 +488,8 @@ module tb_ecc;
              expected.row_last, expected.bag_first, expected.bag_last, expected.bag_drop,
              expected.job_last, expected.data[63:0]);
     end
-    if (seen.job_last) begin
+    // every line of the job's last row carries job_last
+    if (seen.job_last && seen.row_last) begin
       int slot;
       slot = int'(seen.slot);
       slots[slot].end_seen = 1'b1;
