@@ -1018,26 +1018,33 @@ function automatic job_info build_job(job_spec s);
   // engine reads the arrays at OFFS[b] and OFFS[0] need not be zero.
   idx = alloc_data(4 * (s.first_position + total) + 4) + 4 * $urandom_range(7) + s.idx_shift;
   wgt = alloc_data(2 * (s.first_position + total) + 2) + 2 * $urandom_range(15) + s.wgt_shift;
-  idx += 4 * s.first_position;
-  wgt += 2 * s.first_position;
   for (int p = 0; p < total; p++) begin
     int unsigned value;
+    int unsigned entry;
+    entry = s.first_position + p;
     if (s.index_override.exists(p)) value = s.index_override[p];
     else if (p < s.fixed_index.size()) value = s.fixed_index[p];
     else if (s.row_pool.size() > 0) value = s.row_pool[$urandom_range(s.row_pool.size()-1)];
     else value = (rows > 0) ? $urandom_range(rows - 1) : 0;
-    host_write32(idx + 4 * p, value);
-    if (s.weighted)
-      host_write16(wgt + 2 * p, s.weight_override.exists(p) ? s.weight_override[p] : rand_weight());
+    host_write32(idx + 4 * entry, value);
+    if (s.weighted) begin
+      shortint unsigned weight;
+      weight = s.weight_override.exists(p) ? s.weight_override[p] : rand_weight();
+      host_write16(wgt + 2 * entry, weight);
+    end
   end
 
   // Output buffer
   out = alloc_out(2 * dim * bags) + s.out_shift;
 
   // Error injection
-  foreach (s.index_error_pos[i]) host_read_error(idx + 4 * s.index_error_pos[i]);
+  foreach (s.index_error_pos[i]) begin
+    host_read_error(idx + 4 * (s.first_position + s.index_error_pos[i]));
+  end
   foreach (s.offset_error_bag[i]) host_read_error(offs + 4 * s.offset_error_bag[i]);
-  foreach (s.weight_error_pos[i]) host_read_error(wgt + 2 * s.weight_error_pos[i]);
+  foreach (s.weight_error_pos[i]) begin
+    host_read_error(wgt + 2 * (s.first_position + s.weight_error_pos[i]));
+  end
   foreach (s.write_error_bag[i]) host_write_error(out + 2 * dim * s.write_error_bag[i]);
 
   // Descriptor

@@ -250,6 +250,23 @@ task automatic test_ecc_double_bit();
   enable_engine();
   run_jobs(specs);
   ecc_finish(0, kept.size() == 0 ? 2 * 14 + 6 + 4 : 0);
+
+  // The OFFS[0] jobs must end as built, so that a misplaced array cannot pass
+  if (kept.size() == 0) begin
+    logic [3:0] meant[4] = '{ST_OK, ST_ABORT_READ, ST_ABORT_ECC, ST_ABORT_ECC};
+    foreach (meant[i]) begin
+      job_info j;
+      j = jobs[jobs.size()-4+i];
+      if (j.status != meant[i] || j.bags_written != (i == 0 ? 4 : i == 1 ? 2 : 1))
+        fail($sformatf(
+             "OFFS[0] job %0d ends with status %0d and %0d bags, the test meant status %0d",
+             j.seq,
+             j.status,
+             j.bags_written,
+             meant[i]
+             ));
+    end
+  end
 endtask
 
 // ==========================================================================
