@@ -984,9 +984,9 @@ arrives from the reorder buffer, in its place. Pooling therefore ends the job
 only after its last token has left the reorder buffer, so that no lane of the
 job is left when its slot is dispatched again (section 9.1). The stage holds each row until
 its last line has been checked, so no line of an uncorrectable row reaches
-pooling. A row leaves the stage a fixed number of cycles after its last line
-entered it, the same for rows with and without ECC, whenever pooling takes
-every lane and no earlier line is waiting. Rows of different jobs and tables
+pooling. A row's first lane leaves the stage five cycles after the cycle in
+which its last line entered it, the same for rows with and without ECC,
+whenever pooling takes every lane and no earlier line is waiting. Rows of different jobs and tables
 pass back to back at four lanes per cycle, and lanes are never reordered.
 
 The stage counts index positions by slot (each ``row_first`` lane that holds a
