@@ -2,7 +2,7 @@
 Evora-NMP Known Issues
 =======================
 
-Release 1.0 has the open items below, each with its reason.
+Release 1.0 with inline ECC has the open items below, each with its reason.
 
 1. Failing tests and proofs
 ===========================
@@ -135,4 +135,25 @@ No. Item                          Reason
                                   pool more slowly than long bags. No test gates the rate of short bags.
 37  Two self-refresh stays        Design review case U5 is checked by the scheduler checker in every
                                   test, but no test is known to put two self-refresh stays in one wait.
+38  Check-stage buffer in flops  The check stage keeps 64 release lanes in about 19,000 flops, because
+                                  its registered input ready reserves two entries for every lane in
+                                  flight. A tighter room count was not tried.
+39  Mutant draw on the ECC lines  Rows m37 and m38 are equivalent faults and are waived, since the draw
+                                  does not filter them, and the package's ECC functions belong to no
+                                  unit, so no draw picks them.
+40  ECC counters after host abort The model does not count rows drained after a host abort, so the ECC
+                                  counters are compared only in tests without one.
+41  Corrected word in a bad row   Section 5.5 counts a corrected word of an uncorrectable row, but no
+                                  top-level test holds such a row.
+42  ECC reset test from the ports top_ecc_reset resets a few cycles after a read return, with vectors
+                                  already written, and does not observe rows inside the check stage.
+43  Pooling row-length assertion  evn_pool_in checks at most MAX_REC_BURSTS (10) lines per row, though
+                                  pooling sees plain records of at most 9. The pooling RTL was left as
+                                  laid out.
+44  Completion record spacing     The merge of the check stage's summary takes a registered step, so
+                                  back-to-back completion records leave three cycles apart, not two.
+45  Reorder-buffer rate margin    rob_4ch_32k gated at 3.92 lines per cycle measured 3.917 to 4.000
+                                  across random streams, and its fixed seed gives 3.978.
+46  Ten-line rows in the proof    fv_rob holds 8 lines, fewer than a ten-line ECC row, so such rows are
+                                  checked in simulation only.
 === ============================= ========================================================================
