@@ -233,7 +233,11 @@ rob_PNR_PARAMS     := NUM_CHANNELS=1 ROB_LINES=512
 rob_PNR_UTIL       := 40
 rob_PNR_EQ_RESET   := i_rst_n
 rob_PNR_EQ_X       := any
+# The check stage's comparison is guided by the stages of its synthesis.
+# Without them it ended with no answer after 1,800 s, where it had proved
+# earlier versions in 8 to 13 minutes. With them it proved in under 2.
 ecc_PNR_TOP        := evn_ecc
+ecc_PNR_EQ_STAGES  := yes
 amap_PNR_TOP       := evn_amap
 amap_PNR_PARAMS    := NUM_CHANNELS=1 NUM_BANKS=16 RQ_DEPTH=64 ROB_LINES=512
 load_PNR_TOP       := evn_load
