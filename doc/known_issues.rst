@@ -38,17 +38,20 @@ The targets and sign-off steps below are missed or not yet run.
 === ============================= ========================================================================
 No. Item                          Reason
 === ============================= ========================================================================
-4   400 MHz, shipped build        Synthesis misses the clock in the refresh manager's paths from its
-                                  offer kind register into the ledger and the arbiter's timers, and the
-                                  build is too large to lay out whole.
-                                  -126.4 ps over 134 endpoints, while the one-channel build meets it
-                                  with 70.3 ps (make synth).
+4   400 MHz in synthesis          Synthesis misses the clock in the one-channel build in the reorder
+                                  buffer, from its window head to its lane memory, which the block laid
+                                  out alone meets with 353.8 ps. Earlier runs on RTL that differs only
+                                  outside such paths moved the worst slack by up to 150 ps, so the
+                                  margin of these paths is small in both builds.
+                                  -110.1 ps over 148 endpoints at one channel, while the shipped build
+                                  meets it with 57.6 ps (make synth).
 5   Layout estimate               Synthesis's estimate of wires, clock tree and port buffers misses the
-                                  clock in both builds.
-                                  By 98 ps shipped and 76 ps at one channel (make synth).
+                                  clock.
+                                  By 204 ps in the shipped build (make synth).
 6   Engine area                   The pooling accumulators and drain buffer hold about 112,000 bits in
-                                  flops, and each channel's scheduler takes about 220,000 cells.
-                                  The builds have 2.01 M and 1.16 M cells (make synth).
+                                  flops, each channel's scheduler takes about 220,000 cells, and the
+                                  check stage about 180,000.
+                                  The builds have 2.15 M and 1.30 M cells (make synth).
 7   pool_acc layout               Two row-constant inputs reach the far slices over wires that leave too
                                   little of the cycle, and the stage needs about 31,000 hold buffers
                                   against its 700 ps clock tree.
@@ -58,7 +61,8 @@ No. Item                          Reason
                                   stage in each of four floorplans, so the unit is not routed.
                                   2% of the die over capacity, with WC setup -5.8 ps after clock tree
                                   synthesis on the RTL before the slices' last change (make pnr
-                                  PNR_BLOCKS=pool).
+                                  PNR_BLOCKS=pool). Its netlist gained the job broadcast's ECC bit
+                                  since, and it was not laid out again.
 9   CI CPU time                   The gated performance runs and the Verilator builds take most of it.
                                   10,989 s of CPU (183 minutes, against 180 aimed at) and 1,575 s of
                                   wall time on eight idle cores (.ci/run).
