@@ -268,21 +268,21 @@ row record, before its design work.
 ==== ============================================ ======== ============================================ ==========================
 Case Failing case                                 Severity Fix                                          Covered by
 ==== ============================================ ======== ============================================ ==========================
-E1   D = 128 with every check byte in a trailer   high     Each 8-byte word holds seven data bytes and  ecc_race
+E1   D = 128 with every check byte in a trailer   high     Each 8-byte word holds seven data bytes and  top_ecc_race
      in burst 2. An update of the scale touches            its own check byte of a (64,56) Hsiao code,
      burst 0 and a check byte in burst 2, two              so every burst is self-contained and an
      window bursts. A gather accepted between              update of whole bursts stays atomic. The
      them sees new data with an old check byte             check stage packs the data back into the
      and reports a double error that no memory             plain layout, and D = 128 still takes three
      bit holds.                                            bursts.
-E2   Abort policy, bags of 64. Row 100 is         medium   STATUS, BAGS, ABORT_POS, FIRST_SKIP and      ecc_first_error
+E2   Abort policy, bags of 64. Row 100 is         medium   STATUS, BAGS, ABORT_POS, FIRST_SKIP and      top_ecc_first_error
      uncorrectable and index 300 is out of                 SKIPS are settled in index order after the
      range. The fetcher, some 340 rows ahead of            check stage. The fetcher emits no row past
      release, ends the job with ABORT_INDEX at             its own error, so an uncorrectable row
      300, then pooling writes only bag 0, and              always wins, and stopping the fetcher only
      the record pairs BAGS = 1 with a position             saves bandwidth.
      in bag 4.
-E3   An ECC table at D = 512 issues ten-burst     low      N is the burst count of the largest record   ecc_wait_worst
+E3   An ECC table at D = 512 issues ten-burst     low      N is the burst count of the largest record   top_ecc_wait_worst
      pieces, so tPIECE grows from 68 to 72 tCK             of either format. tPIECE, the B tables and
      and B by 130 cycles in every mode, and a              every burst-count field are sized for ten.
      worst-case wait can pass the stated bound.
