@@ -64,8 +64,10 @@ No. Item                          Reason
                                   PNR_BLOCKS=pool). Its netlist gained the job broadcast's ECC bit
                                   since, and it was not laid out again.
 9   CI CPU time                   The gated performance runs and the Verilator builds take most of it.
-                                  10,989 s of CPU (183 minutes, against 180 aimed at) and 1,575 s of
-                                  wall time on eight idle cores (.ci/run).
+                                  11,115 s of CPU (185 minutes, against 180 aimed at) and 1,604 s of
+                                  wall time on eight cores at a starting load of 5.2 (.ci/run). The ECC
+                                  tests, builds, mutants and proof take about 200 s of it. The run on
+                                  two cores was not measured.
 === ============================= ========================================================================
 
 3. Limits and weaknesses
@@ -80,7 +82,7 @@ No. Item                          Reason
 10  Power states need room in the No power state is entered when the limits in force add up to less than
     ledger                        two, and in per-bank modes a self-refresh request needs three.
 11  Utilization with row updates  No target covers this traffic.
-                                  Each channel reaches 68.0% to 71.0% of peak with per-bank refresh
+                                  Each channel reaches 68.0% to 71.6% of peak with per-bank refresh
                                   (make test, perf_ratio_updates).
 12  Pooling capacity not          Four release lanes carry fewer rows than the pool's 2 per cycle at
     observable at the port        D = 128 and 0.5 at D = 512, so pool_rate checks the port limit there.
