@@ -141,7 +141,7 @@ No. Item                          Reason
                                   pool more slowly than long bags. No test gates the rate of short bags.
 37  Two self-refresh stays        Design review case U5 is checked by the scheduler checker in every
                                   test, but no test is known to put two self-refresh stays in one wait.
-38  Check-stage buffer in flops  The check stage keeps 64 release lanes in about 19,000 flops, because
+38  Check-stage buffer in flops   The check stage keeps 64 release lanes in about 19,000 flops, because
                                   its registered input ready reserves two entries for every lane in
                                   flight. A tighter room count was not tried.
 39  Mutant draw on the ECC lines  Rows m37 and m38 are equivalent faults and are waived, since the draw
