@@ -60,28 +60,6 @@ module evn_ecc
   endfunction
 
   /* verilator lint_off UNUSEDSIGNAL */
-  // Lines of an ECC record by D / 32, as a table to avoid a divider
-  function automatic logic [NBURST_W-1:0] ecc_lines(input logic [DIM_W-1:0] dim);
-    case (dim[DIM_W-1:5])
-      5'd1:    return NBURST_W'(1);
-      5'd2:    return NBURST_W'(2);
-      5'd3:    return NBURST_W'(2);
-      5'd4:    return NBURST_W'(3);
-      5'd5:    return NBURST_W'(3);
-      5'd6:    return NBURST_W'(4);
-      5'd7:    return NBURST_W'(5);
-      5'd8:    return NBURST_W'(5);
-      5'd9:    return NBURST_W'(6);
-      5'd10:   return NBURST_W'(6);
-      5'd11:   return NBURST_W'(7);
-      5'd12:   return NBURST_W'(7);
-      5'd13:   return NBURST_W'(8);
-      5'd14:   return NBURST_W'(9);
-      5'd15:   return NBURST_W'(9);
-      default: return NBURST_W'(10);
-    endcase
-  endfunction
-
   function automatic rel_t strip_skip(input rob_rel_t lane);
     /* verilator lint_on UNUSEDSIGNAL */
     rel_t out;
@@ -121,7 +99,7 @@ module evn_ecc
   logic     [        REM_W-1:0]                    job_rem;
   logic     [ECC_LINE_DATA-1:0]                    job_kept;
 
-  assign job_lines  = ecc_lines(i_job.dim);
+  assign job_lines  = record_bursts_ecc(i_job.dim);
   assign job_length = LEN_W'(4) + LEN_W'(i_job.dim >> 1);
   assign job_rem    = REM_W'(job_length - LEN_W'(ECC_LINE_DATA) * LEN_W'(job_lines - 1));
 
