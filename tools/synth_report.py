@@ -46,7 +46,7 @@ RE_ESTIMATE = re.compile(r"\[FLOW-040\] ([0-9]+) cells, ([0-9]+) of them registe
                          r"(.*)$")
 RE_ELAPSED = re.compile(r"^elapsed_s ([0-9]+)$")
 RE_SELF_CHECK = re.compile(r"^self-check (proved|simulated|open)$")
-RE_CHECK_ROW = re.compile(r"^(part +proved +simulated +open| *[a-z -]+? +[0-9]+ +[0-9]+ +[0-9]+)$")
+RE_CHECK_ROW = re.compile(r"^(part +proved +simulated +open| *[a-z][a-z0-9 -]*? +[0-9]+ +[0-9]+ +[0-9]+)$")
 LATCH_CELL = re.compile(r"^D[HL]Lx")
 REGISTER_CELL = re.compile(r"^(DFF|SDF|ASYNC_DFF)")
 MACRO_CELL = re.compile(r"^fake")
