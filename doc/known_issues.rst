@@ -38,20 +38,20 @@ The targets and sign-off steps below are missed or not yet run.
 === ============================= ========================================================================
 No. Item                          Reason
 === ============================= ========================================================================
-4   400 MHz in synthesis          Synthesis misses the clock in the one-channel build in the reorder
-                                  buffer, from its window head to its lane memory, which the block laid
-                                  out alone meets with 353.8 ps. Earlier runs on RTL that differs only
-                                  outside such paths moved the worst slack by up to 150 ps, so the
-                                  margin of these paths is small in both builds.
-                                  -110.1 ps over 148 endpoints at one channel, while the shipped build
-                                  meets it with 57.6 ps (make synth).
+4   400 MHz in synthesis          Synthesis misses the clock in the shipped build in the refresh
+                                  manager's paths from its offer kind register. A run on the RTL before
+                                  the check stage's last change, which touches no such path, met the
+                                  shipped build with 57.6 ps and missed the one-channel build by 110.1 ps
+                                  in the reorder buffer, so paths in both builds have little margin.
+                                  -8.1 ps over 3 endpoints shipped, while the one-channel build meets it
+                                  with 25.1 ps (make synth).
 5   Layout estimate               Synthesis's estimate of wires, clock tree and port buffers misses the
-                                  clock.
-                                  By 204 ps in the shipped build (make synth).
+                                  clock in the shipped build.
+                                  By 171 ps shipped, met with 18 ps at one channel (make synth).
 6   Engine area                   The pooling accumulators and drain buffer hold about 112,000 bits in
                                   flops, each channel's scheduler takes about 220,000 cells, and the
                                   check stage about 180,000.
-                                  The builds have 2.15 M and 1.30 M cells (make synth).
+                                  The builds have 2.16 M and 1.30 M cells (make synth).
 7   pool_acc layout               Two row-constant inputs reach the far slices over wires that leave too
                                   little of the cycle, and the stage needs about 31,000 hold buffers
                                   against its 700 ps clock tree.
