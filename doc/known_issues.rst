@@ -64,8 +64,8 @@ No. Item                          Reason
                                   PNR_BLOCKS=pool). Its netlist gained the job broadcast's ECC bit
                                   since, and it was not laid out again.
 9   CI CPU time                   The gated performance runs and the Verilator builds take most of it.
-                                  11,115 s of CPU (185 minutes, against 180 aimed at) and 1,604 s of
-                                  wall time on eight cores at a starting load of 5.2 (.ci/run). The ECC
+                                  11,051 s of CPU (184 minutes, against 180 aimed at) and 1,575 s of
+                                  wall time on eight idle cores (.ci/run). The ECC
                                   tests, builds, mutants and proof take about 200 s of it. The run on
                                   two cores was not measured.
 === ============================= ========================================================================
