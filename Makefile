@@ -236,7 +236,7 @@ PNR_BLOCKS ?= rob ecc amap load sched cmdarb refresh latency frontend fetch outw
 # before reset. From every power-up state, or after reset with x taken
 # strictly, the proof ends with no answer.
 rob_PNR_TOP        := evn_rob
-rob_PNR_PARAMS     := NUM_CHANNELS=1 ROB_LINES=512
+rob_PNR_PARAMS     := NUM_CHANNELS=1 ROB_LINES=1024
 rob_PNR_UTIL       := 40
 rob_PNR_EQ_RESET   := i_rst_n
 rob_PNR_EQ_X       := any
@@ -246,7 +246,7 @@ rob_PNR_EQ_X       := any
 ecc_PNR_TOP        := evn_ecc
 ecc_PNR_EQ_STAGES  := yes
 amap_PNR_TOP       := evn_amap
-amap_PNR_PARAMS    := NUM_CHANNELS=1 NUM_BANKS=16 RQ_DEPTH=64 ROB_LINES=512
+amap_PNR_PARAMS    := NUM_CHANNELS=1 NUM_BANKS=16 RQ_DEPTH=64 ROB_LINES=1024
 load_PNR_TOP       := evn_load
 load_PNR_PARAMS    := NUM_CHANNELS=1 NUM_BANKS=16 WQ_DEPTH=64
 # The scheduler and the channel are compared after one edge of reset. Their
@@ -268,7 +268,7 @@ cmdarb_PNR_UTIL    := 25
 refresh_PNR_TOP    := evn_refresh
 refresh_PNR_PARAMS := NUM_BANKS=8
 latency_PNR_TOP    := evn_latency
-latency_PNR_PARAMS := PART_LINES=512
+latency_PNR_PARAMS := PART_LINES=1024
 latency_PNR_UTIL   := 40
 frontend_PNR_TOP   := evn_frontend
 frontend_PNR_PARAMS := NUM_CHANNELS=1 NUM_BANKS=16 RQ_DEPTH=64 ROB_KBYTES=32 DIM_LIMIT=512

@@ -916,9 +916,17 @@ line credits per partition.
 The address map pushes at most one ``rd_piece_t`` per channel per cycle and
 the load window at most one ``wr_burst_t``. A channel returns one credit pulse
 per freed entry. The senders start with RQ_DEPTH and WQ_DEPTH credits.
-``wr_enq_count[c]`` counts window bursts pushed to channel ``c`` and
-``wr_issued[c]`` pulses for each WR issued. ``fence_wait[c]`` is high while a
-fenced job waits on channel ``c``.
+``wr_enq_count[c]`` counts window bursts pushed to channel ``c``. The
+channel numbers the bursts it accepts in that order, from zero at reset and
+modulo 2^32, and ``wr_retired[c]`` gives the number of the oldest burst still
+in its write queue, or the count of accepted bursts when the queue is empty.
+Every burst numbered below ``wr_retired[c]`` has been issued to DRAM, whatever
+order the scheduler issued them in. ``wr_retired[c]`` is registered and may
+lag the queue by a few cycles, but it never exceeds the true value. The
+address map takes ``wr_enq_count`` of every channel at a fenced job's
+dispatch and holds the job's rows while ``wr_retired[c]`` is below that
+snapshot, compared as a signed difference. ``fence_wait[c]`` is high while a
+fenced job waits on channel ``c``, and the scheduler then drains writes.
 
 9.5 Inside a channel
 --------------------
