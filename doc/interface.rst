@@ -149,12 +149,12 @@ Offset      Name              Access Fields
 0x001C      BUILD             RO     7:0 channels, 15:8 banks, 23:16 read-queue depth, 31:24 ROB KB
 0x0020      RING_BASE_LO      RW     ring base bits 31:6 (bits 5:0 read as zero)
 0x0024      RING_BASE_HI      RW     ring base bits 63:32
-0x0028      RING_SIZE         RW     15:0 entries, 1 to 65,535
+0x0028      RING_SIZE         RW     15:0 entries, 2 to 65,535
 0x002C      RING_HEAD         RO     15:0 next entry the engine fetches
 0x0030      RING_TAIL         RW     15:0 entry after the last one posted
 0x0040      CQ_BASE_LO        RW     completion queue base bits 31:5
 0x0044      CQ_BASE_HI        RW     completion queue base bits 63:32
-0x0048      CQ_SIZE           RW     15:0 entries, 1 to 65,535
+0x0048      CQ_SIZE           RW     15:0 entries, 2 to 65,535
 0x004C      CQ_HEAD           RW     15:0 next entry the host reads
 0x0050      CQ_TAIL           RO     15:0 next entry the engine writes
 0x0100      MASK_CH0..1       RW     16:0 row-bit mask of channel bits 0 and 1 (0x0100, 0x0104)
@@ -644,8 +644,9 @@ write issues within the wait bound of section 7.2, for every value of REF_CTRL
 and SCHED_AGE and for every timing table on which refresh leaves room for
 other commands. That condition is tREFab < tREFI in all-bank mode, tREFpb +
 2 * tREFab < tREFI in per-bank mode and tREFpb < tREFI in round-robin mode,
-with the refresh costs of section 7.2. The reset timing table gives 297, 749
-and 155 tCK against 3120.
+with the refresh costs of section 7.2, and NUM_BANKS * tpbR2pbR < tREFI in
+both per-bank modes. The reset timing table gives 297, 749 and 155 tCK, and
+1,152 at 16 banks, against 3120.
 
 Round-robin mode is the strict bank-order refresh of a standard device, used
 as the baseline in "Improving DRAM Performance by Parallelizing Refreshes with
@@ -760,8 +761,9 @@ RING_TAIL. Up to four jobs are in flight. Jobs complete in ring order, and
 each completion record is written at CQ_TAIL only after every vector write of
 its job has its response. The engine never writes a completion record into an
 entry the host has not consumed, so it waits while
-``(CQ_TAIL + 1) mod CQ_SIZE == CQ_HEAD``. CQ_TAIL advances and
-INT_STATUS.JOB_DONE is set when the record's write response arrives.
+``(CQ_TAIL + 1) mod CQ_SIZE == CQ_HEAD``. CQ_TAIL advances when the record's
+write response arrives, and INT_STATUS.JOB_DONE is set when that response is
+OKAY.
 
 8.2 Outcomes where requests meet
 --------------------------------
