@@ -90,9 +90,9 @@ above the build's memory size are ignored.
   address is aligned down to 32 bytes.
 * The write response is sent only after every beat of the write is in a
   channel write queue. Responses are in order of acceptance across all IDs.
-* A write with another burst type or size, and every write that arrives
-  before the init sequence has completed, is consumed and answered with
-  SLVERR without touching memory.
+* A write with another burst type or size, and every write whose address is
+  taken before STATUS.INIT_DONE is set, is consumed and answered with SLVERR
+  without touching memory.
 * Every read is answered with SLVERR, ARLEN + 1 beats of zero data and RLAST
   on the last beat, without touching memory.
 
@@ -125,7 +125,8 @@ precharge). RD also carries a 10-bit tag. PRE and REFPB carry bg and ba. MRW
 carries its mode register address in row bits 15:8 and its operand in row bits
 7:0. At most one RD or WR is issued per engine cycle. The device returns read
 data in RD order, each burst in one engine cycle, with its tag, after a latency
-that the engine does not depend on.
+that the engine does not depend on. A return with no RD outstanding, or with a
+tag other than that of the oldest outstanding RD, is a tag error.
 
 4. Registers
 ============
@@ -142,7 +143,9 @@ Offset      Name              Access Fields
 0x0000      ID                RO     0x45564E31
 0x0004      VERSION           RO     0x00010000
 0x0008      CTRL              RW     0 ENABLE, 1 INIT_START (W1P), 2 ABORT (W1P), 3 CLEAR (W1P)
-0x000C      STATUS            RO     0 INIT_DONE, 1 BUSY, 2 HALTED, 3 ABORTING
+0x000C      STATUS            RO     0 INIT_DONE, 1 BUSY (a descriptor being fetched or
+                                     waiting for dispatch, or a dispatched job not
+                                     completed), 2 HALTED, 3 ABORTING
 0x0010      INT_STATUS        W1C    0 JOB_DONE, 1 RING_ERROR, 2 DRAM_ERROR
 0x0014      INT_ENABLE        RW     same bits as INT_STATUS
 0x0018      ERROR             W1C    0 DESC_READ, 1 CQ_WRITE, 2 TAG, 3 LAG
@@ -180,9 +183,11 @@ Offset      Name              Access Fields
 0x2000      CYCLES_LO, _HI    RO     64-bit cycle count since CLEAR or reset
 0x2008      ECC_CORRECTED     RO     words corrected by the check stage (5.5)
 0x200C      ECC_UNCORRECTED   RO     rows found uncorrectable by the check stage (5.5)
-0x2100+256c CHAN[c] counters  RO     +0x00 bursts, +0x04 postponed, +0x08 forced, +0x0C REFab,
-                                     +0x10 REFpb, +0x14 tag errors, +0x40+4b max owed of bank b,
-                                     +0x80+4i read latency histogram bin i (0 to 15)
+0x2100+256c CHAN[c] counters  RO     +0x00 bursts, +0x04 postponed, +0x08 forced,
+                                     +0x0C REFab (init-table REFABs included), +0x10 REFpb,
+                                     +0x14 tag errors (3.5), +0x40+4b largest owed count of
+                                     bank b since reset or CLEAR (at least 0), +0x80+4i read
+                                     latency histogram bin i (0 to 15)
 =========== ================= ====== ===========================================================
 
 4.2 Reset values
@@ -207,7 +212,9 @@ TIMING             section 7.3
 ------------
 
 Every counter is 32 bits, saturates at its maximum and is cleared by reset and
-by CTRL.CLEAR. The read latency histogram of a channel counts read pieces.
+by CTRL.CLEAR. CTRL.CLEAR acts in the cycle in which BVALID of its write rises,
+and a command that reaches the PHY ports from the second cycle after that cycle
+is counted. The read latency histogram of a channel counts read pieces.
 A piece's latency is the number of rising edges of ``i_clk`` after the edge at
 which the channel accepts the piece into its read queue, up to and including
 the edge at which ``i_phy_rd_valid`` returns the piece's last burst (tag of its
@@ -218,8 +225,8 @@ piece held longer, for example by a self-refresh request that stays set, is
 counted in the bin of its latency modulo 65,536. A piece is counted at the
 return of its last burst, and it appears in the bins five cycles after that
 return. A piece whose last burst returns after the cycle in which CTRL.CLEAR
-is written is counted, even if it was accepted before. A change of HIST_CTRL
-applies to pieces returned from the next cycle.
+acts is counted, even if it was accepted before. A change of HIST_CTRL applies
+to pieces returned from the next cycle.
 
 5. Data formats
 ===============
@@ -253,8 +260,9 @@ Bytes    Name   Description
 ======== ====== ==================================================================
 
 Bag ``b`` holds index positions ``OFFS[b]`` to ``OFFS[b+1] - 1``. The weight
-of position ``p`` is ``WGT[p]`` in weighted mode and 1.0 otherwise. The pooled
-vector of bag ``b`` is written as D FP16 values at ``OUT + 2 * D * b``.
+of position ``p`` is ``WGT[p]`` in weighted mode and 1.0 otherwise. The weight
+array is read only in weighted mode. The pooled vector of bag ``b`` is written
+as D FP16 values at ``OUT + 2 * D * b``.
 
 A descriptor error is reported, with nothing written, when the table id
 names an invalid table (5.1) or when an address is misaligned. The weight
@@ -269,8 +277,8 @@ A completion record is 32 bytes at ``CQ_BASE + 32 * entry``.
 ======== ============ =================================================================
 Bytes    Name         Description
 ======== ============ =================================================================
-0-3      STATUS       3:0 status code, 8 skipped indices present, 9 vector write error,
-                      10 uncorrectable rows skipped
+0-3      STATUS       3:0 status code, 8 skipped indices present (SKIPS not zero),
+                      9 vector write error, 10 uncorrectable rows skipped
 4-7      TAG          job tag from the descriptor
 8-11     BAGS         number of bags written, always a prefix 0 to BAGS - 1
 12-15    FIRST_SKIP   position of the first skipped index, 0xFFFFFFFF if none
@@ -600,10 +608,11 @@ or every bank, closed.
 -----------
 
 Every bank has a ledger of owed refreshes. A bank accrues one owed refresh per
-tREFI. In per-bank modes the accrual of bank ``k`` is staggered to
-``k * tREFI / NUM_BANKS`` into the interval. In all-bank mode every bank
-accrues at the same time, so one REFAB per tREFI keeps the ledger level. A
-REFPB pays one for its bank and a REFAB pays one for every bank. The owed count
+tREFI. In all-bank mode every bank accrues at the end of each interval, and in
+per-bank modes bank ``k`` accrues ``k * tREFI / NUM_BANKS`` after its start.
+The first interval starts with the ledger (section 7.5). A REFPB pays one for
+its bank and a REFAB pays one for every bank. All-bank mode refreshes with
+REFAB only, so one REFAB per tREFI keeps the ledger level. The owed count
 rises to at most the postpone limit and falls to at least minus the pull-in
 limit, and saturates at that floor. When a bank reaches the postpone limit its
 refresh is forced. In per-bank mode, when more banks are forced at once than
@@ -652,7 +661,8 @@ Round-robin mode is the strict bank-order refresh of a standard device, used
 as the baseline in "Improving DRAM Performance by Parallelizing Refreshes with
 Accesses" (its description of per-bank refresh). It refreshes the banks in
 bank order, each as soon as its refresh accrues, and waits only for the
-bank's piece in progress. It never postpones, pulls in or falls back.
+bank's piece in progress. It never postpones or falls back, and pulls in only
+ahead of self-refresh.
 
 The order names one bank. At a bank that owes a refresh it issues one REFPB
 and then moves to the next bank. It waits at a bank that owes nothing only
@@ -689,10 +699,11 @@ per-bank modes.
 The accrual timer stops from the cycle after SRE through the SRX cycle and
 then resumes where it stood. The ledger therefore does not accrue in
 self-refresh, and the next bank to accrue after SRX is the bank that was next
-at SRE. Power-down is entered after REF_IDLE's idle time with no queued work
-and is left on new work, on a self-refresh request, and as soon as any bank
-owes the postpone limit minus one. The ledger and its timer keep running in
-power-down, so a bank that has not yet accrued needs no extra count there.
+at SRE. Power-down is entered after REF_IDLE's idle time with no queued work,
+once no refresh is left to pull in. It is left on new work, on a self-refresh
+request, and as soon as any bank owes the postpone limit minus one. The
+ledger and its timer keep running in power-down, so a bank that has not yet
+accrued needs no extra count there.
 
 An entry on the idle time (PDE, or SRE without a request) is placed on the PHY
 interface in engine cycle t only when no read piece or write burst accepted at
@@ -731,7 +742,8 @@ whose refresh is disabled owes no exit refresh.
 
 Writing CTRL.INIT_START runs the INIT_LEN entries of the init table on every
 channel, in order, in slot 0. Each entry's command is issued and is followed
-by that entry's delay in tCK before the next entry. STATUS.INIT_DONE is set when every channel has
+by that entry's delay in tCK before the next entry. A NOP entry issues nothing
+and only waits its delay. STATUS.INIT_DONE is set when every channel has
 finished. No ACT, RD or WR is issued before that.
 
 Refresh starts at the last MRW of the table, because the device counts its
@@ -795,13 +807,15 @@ resource.
 8.3 Errors
 ----------
 
-The errors below are handled as stated. Only the bags before the first failing
-bag are written, so BAGS in the completion record says exactly which vectors
-are valid. When an error response covers several positions, ABORT_POS is the
-first position the failed beat covers. When several errors fall in one bag, an
-offset-read error is taken first, then a decreasing offset or an over-long
-bag, then the positions of the bag in order. FIRST_SKIP and SKIPS count the
-skips before ABORT_POS, including those in the aborted bag.
+The errors below are handled as stated. An error that aborts a job stops it at
+the failing bag, and only the bags before that bag are written, so BAGS in the
+completion record says exactly which vectors are valid. A vector write error
+does not abort the job. When an error response covers several positions,
+ABORT_POS is the first position of the job that the failed beat covers. When
+several errors fall in one bag, an offset-read error is taken first, then a
+decreasing offset or an over-long bag, then the positions of the bag in order.
+FIRST_SKIP and SKIPS count the skips before ABORT_POS, including those in the
+aborted bag.
 
 Every error is settled in index order, whether the fetcher finds it or the
 check stage finds it at release, and the first error by index position wins.
@@ -818,19 +832,25 @@ Case                                        Outcome
 index not below the row count, skip policy  row contributes nothing, bag continues, FIRST_SKIP and
                                             SKIPS report it
 index out of range, abort policy            ABORT_INDEX from the bag holding the index
-error response on an offset, index or       ABORT_READ from the first bag whose bounds or rows the
-weight read                                 failed beat covers, under either policy
+error response on an offset or index read,  ABORT_READ from the first bag whose bounds or rows the
+or on a weight read in weighted mode        failed beat covers, under either policy
 uncorrectable ECC row, skip policy          row contributes nothing, bag continues, FIRST_SKIP,
                                             SKIPS and status bit 10 report it
 uncorrectable ECC row, abort policy         ABORT_ECC from the bag holding the row, later jobs
                                             in flight are not affected
 decreasing offset, bag over 65,535 indices  ABORT_BAG from that bag
 bad table or misaligned address             DESC_ERROR, nothing written
-error response on a vector write            job completes with status bit 9 set; later vectors
-                                            of the job are still written
-error response on a descriptor read or a    ring halts (STATUS.HALTED, ERROR bit, RING_ERROR
-completion write                            interrupt); jobs in flight still complete, and a
-                                            failed record still advances CQ_TAIL
+error response on a vector write            job completes with status bit 9 set, later vectors
+                                            of the job are still written, and BAGS counts
+                                            every bag
+error response on a descriptor read         the ring halts when the failed entry comes up for
+                                            dispatch (STATUS.HALTED, ERROR.DESC_READ,
+                                            RING_ERROR interrupt), and the jobs ahead of it
+                                            still complete
+error response on a completion write        ring halts (STATUS.HALTED, ERROR.CQ_WRITE,
+                                            RING_ERROR interrupt), jobs in flight still
+                                            complete, and the failed record still advances
+                                            CQ_TAIL
 host abort (CTRL.ABORT)                     see 8.4
 =========================================== =====================================================
 
@@ -841,9 +861,9 @@ descriptors fetched but not yet dispatched are fetched again later.
 8.4 Host abort
 --------------
 
-CTRL.ABORT ends every job that has been dispatched and has not completed.
-Fetching stops at once and CTRL.ENABLE is cleared. Rows in flight drain
-through the channels and the reorder buffer and are discarded. Every ended
+CTRL.ABORT ends every dispatched job whose completion record write has not
+started. Fetching stops at once and CTRL.ENABLE is cleared. Rows in flight
+drain through the channels and the reorder buffer and are discarded. Every ended
 job gets its own completion record with status HOST_ABORT, in ring order,
 with FIRST_SKIP, SKIPS and status bit 9 as far as the job had gone,
 with BAGS counting the vectors whose write responses arrived before the
