@@ -295,8 +295,9 @@ Code Name            Meaning and ABORT_POS
 ==== =============== ==========================================================
 0    OK              every bag written
 1    ABORT_INDEX     out-of-range index under the abort policy, index position
-2    ABORT_READ      error response on an offset, index or weight read; the
-                     first index position (or bag, for an offset) it covers
+2    ABORT_READ      error response on an offset, index or weight read, the
+                     first index position of the job (or bag, for an offset)
+                     that the failed beat covers
 3    ABORT_BAG       decreasing offset or a bag over 65,535 indices, bag number
 4    DESC_ERROR      bad descriptor, nothing written, ABORT_POS 0xFFFFFFFF
 5    HOST_ABORT      ended by CTRL.ABORT, ABORT_POS 0xFFFFFFFF
