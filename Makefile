@@ -203,9 +203,10 @@ $(BUILD)/synth/units_one_channel/unit_cells.rpt: $(SYNTH_SOURCES) tools/synth_un
 # Layout, outside CI
 # ============================================================================
 # The one-channel build exceeds 40,000 cells, so the layout runs unit by
-# unit. Each block is a unit of the one-channel build. The channel's units
-# take the tested sizes (8 banks, queues of 16), because the channel at the
-# shipped sizes exceeds 40,000 cells. The pooling unit's stages are laid out
+# unit. Each block is a unit of the one-channel build at that build's sizes,
+# except those below. The scheduler and the channel take the tested sizes
+# (8 banks, queues of 16), because at the shipped sizes the scheduler alone
+# has about 220,000 cells. The pooling unit's stages are laid out
 # one by one at one chunk (D up to 128), because the accumulator's element
 # registers and drain buffer grow by a chunk for every 128 elements. The
 # accumulator is laid out as one slice of its lanes (pool_acc_slice). The
@@ -263,10 +264,10 @@ sched_PNR_EQ_STAGES := yes
 $(BUILD)/pnr/sched/synth/runtime.rpt: SYNTH_KEEP_REGISTERS = yes
 # The arbiter has over 3,200 ports, so its die is sized by the pins
 cmdarb_PNR_TOP     := evn_cmdarb
-cmdarb_PNR_PARAMS  := NUM_BANKS=8
+cmdarb_PNR_PARAMS  := NUM_BANKS=16
 cmdarb_PNR_UTIL    := 25
 refresh_PNR_TOP    := evn_refresh
-refresh_PNR_PARAMS := NUM_BANKS=8
+refresh_PNR_PARAMS := NUM_BANKS=16
 latency_PNR_TOP    := evn_latency
 latency_PNR_PARAMS := PART_LINES=1024
 latency_PNR_UTIL   := 40
