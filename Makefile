@@ -206,10 +206,12 @@ $(BUILD)/synth/units_one_channel/unit_cells.rpt: $(SYNTH_SOURCES) tools/synth_un
 # unit. Each block is a unit of the one-channel build at that build's sizes,
 # except those below. The scheduler and the channel take the tested sizes
 # (8 banks, queues of 16), because at the shipped sizes the scheduler alone
-# has about 220,000 cells. The pooling unit's stages are laid out
-# one by one at one chunk (D up to 128), because the accumulator's element
-# registers and drain buffer grow by a chunk for every 128 elements. The
-# accumulator is laid out as one slice of its lanes (pool_acc_slice). The
+# has about 220,000 cells. The accumulator stage, its slice and the pooling
+# unit are laid out at one chunk (D up to 128, where the build has 512),
+# because the accumulator's element registers and drain buffer grow by a
+# chunk for every 128 elements. The other pooling stages have no size
+# parameter. The accumulator is laid out as one slice of its lanes
+# (pool_acc_slice). The
 # host unit and the channel at the tested sizes are also laid out whole,
 # which covers the logic between their units.
 #
