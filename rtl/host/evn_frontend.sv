@@ -113,39 +113,53 @@ module evn_frontend
     8'(ROB_KBYTES), 8'(RQ_DEPTH), 8'(NUM_BANKS), 8'(NUM_CHANNELS)
   };
 
+  localparam ref_cfg_t REF_CFG_RESET = '{
+      enable: 1'b1,
+      mode: REF_ALL_BANK,
+      postpone_limit: LIMIT_W'(8),
+      pullin_limit: LIMIT_W'(8),
+      fallback_threshold: REF_FALLBACK_W'(4),
+      pd_idle: '0,
+      sr_idle: '0,
+      sr_request: 1'b0
+  };
+
+  localparam sched_cfg_t SCHED_CFG_RESET = '{
+      age_cap: SCHED_AGE_W'(256),
+      wq_high: WMARK_W'(48),
+      wq_low: WMARK_W'(16)
+  };
+
   // ==========================================================================
   // Register state
   // ==========================================================================
-  logic                                enable_r;
-  logic [             2:0]             int_status_r;
-  logic [             2:0]             int_enable_r;
-  logic                                err_desc_r;
-  logic                                err_cq_r;
-  logic [            31:6]             ring_base_lo_r;
-  logic [            31:0]             ring_base_hi_r;
-  logic [      RING_W-1:0]             ring_size_r;
-  logic [      RING_W-1:0]             ring_tail_r;
-  logic [            31:5]             cq_base_lo_r;
-  logic [            31:0]             cq_base_hi_r;
-  logic [      RING_W-1:0]             cq_size_r;
-  logic [      RING_W-1:0]             cq_head_r;
-  logic [             5:0][ ROW_W-1:0] mask_r;
-  logic [            24:0]             ref_ctrl_r;
-  logic [            31:0]             ref_idle_r;
-  logic [            15:0]             sched_age_r;
-  logic [            14:0]             sched_wmark_r;
-  logic [HIST_WIDTH_W-1:0]             hist_width_r;
-  logic [TIMING_COUNT-1:0][REFI_W-1:0] timing_r;
-  logic [  INIT_DEPTH-1:0][      31:0] init_w0_r;
-  logic [  INIT_DEPTH-1:0][ ROW_W-1:0] init_w1_r;
-  logic [    INIT_IDX_W:0]             init_len_r;
-  logic                                init_start_r;
-  logic                                abort_r;
-  logic                                clear_r;
-  logic                                irq_r;
-  logic [      RING_W-1:0]             ring_head;
-  logic                                ring_busy;
-  logic                                halted;
+  logic                                       enable_r;
+  logic        [             2:0]             int_status_r;
+  logic        [             2:0]             int_enable_r;
+  logic                                       err_desc_r;
+  logic                                       err_cq_r;
+  logic        [            31:6]             ring_base_lo_r;
+  logic        [            31:0]             ring_base_hi_r;
+  logic        [      RING_W-1:0]             ring_size_r;
+  logic        [      RING_W-1:0]             ring_tail_r;
+  logic        [            31:5]             cq_base_lo_r;
+  logic        [            31:0]             cq_base_hi_r;
+  logic        [      RING_W-1:0]             cq_size_r;
+  logic        [      RING_W-1:0]             cq_head_r;
+  logic        [             5:0][ ROW_W-1:0] mask_r;
+  ref_cfg_t                                   ref_cfg_r;
+  sched_cfg_t                                 sched_cfg_r;
+  logic        [HIST_WIDTH_W-1:0]             hist_width_r;
+  logic        [TIMING_COUNT-1:0][REFI_W-1:0] timing_r;
+  init_entry_t [  INIT_DEPTH-1:0]             init_seq_r;
+  logic        [    INIT_IDX_W:0]             init_len_r;
+  logic                                       init_start_r;
+  logic                                       abort_r;
+  logic                                       clear_r;
+  logic                                       irq_r;
+  logic        [      RING_W-1:0]             ring_head;
+  logic                                       ring_busy;
+  logic                                       halted;
 
   assign halted = err_desc_r || err_cq_r;
 
@@ -156,13 +170,18 @@ module evn_frontend
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      ref_limits_r <= ref_limits(REF_ALL_BANK, LIMIT_W'(8), LIMIT_W'(8), 5'd4);
+      ref_limits_r <= ref_limits(
+          REF_CFG_RESET.mode,
+          REF_CFG_RESET.postpone_limit,
+          REF_CFG_RESET.pullin_limit,
+          REF_CFG_RESET.fallback_threshold
+      );
     end else begin
       ref_limits_r <= ref_limits(
-          ref_mode_e'(ref_ctrl_r[REF_MODE_LSB+:2]),
-          ref_ctrl_r[REF_POSTPONE_LSB+:LIMIT_W],
-          ref_ctrl_r[REF_PULLIN_LSB+:LIMIT_W],
-          ref_ctrl_r[REF_FALLBACK_LSB+:5]
+          ref_cfg_r.mode,
+          ref_cfg_r.postpone_limit,
+          ref_cfg_r.pullin_limit,
+          ref_cfg_r.fallback_threshold
       );
     end
   end
@@ -245,10 +264,8 @@ module evn_frontend
       cq_size_r      <= '0;
       cq_head_r      <= '0;
       mask_r         <= '0;
-      ref_ctrl_r     <= 25'h0004881;
-      ref_idle_r     <= '0;
-      sched_age_r    <= 16'd256;
-      sched_wmark_r  <= {7'd16, 1'b0, 7'd48};
+      ref_cfg_r      <= REF_CFG_RESET;
+      sched_cfg_r    <= SCHED_CFG_RESET;
       hist_width_r   <= HIST_WIDTH_W'(HIST_WIDTH_RESET);
       init_len_r     <= '0;
       init_start_r   <= 1'b0;
@@ -257,10 +274,7 @@ module evn_frontend
       for (int i = 0; i < TIMING_COUNT; i++) begin
         timing_r[i] <= REFI_W'(TIMING_RESET[i]);
       end
-      for (int i = 0; i < INIT_DEPTH; i++) begin
-        init_w0_r[i] <= '0;
-        init_w1_r[i] <= '0;
-      end
+      init_seq_r <= '0;
     end else begin
       init_start_r <= ctrl_wr && wd[CTRL_INIT_START];
       abort_r      <= ctrl_wr && wd[CTRL_ABORT];
@@ -285,10 +299,23 @@ module evn_frontend
           REG_MASK_BG1:     mask_r[3] <= wd[ROW_W-1:0];
           REG_MASK_BA0:     mask_r[4] <= wd[ROW_W-1:0];
           REG_MASK_BA1:     mask_r[5] <= wd[ROW_W-1:0];
-          REG_REF_CTRL:     ref_ctrl_r <= {wd[24], 7'd0, wd[16:0]};
-          REG_REF_IDLE:     ref_idle_r <= wd;
-          REG_SCHED_AGE:    sched_age_r <= wd[15:0];
-          REG_SCHED_WMARK:  sched_wmark_r <= {wd[14:8], 1'b0, wd[6:0]};
+          REG_REF_CTRL: begin
+            ref_cfg_r.enable             <= wd[REF_ENABLE_BIT];
+            ref_cfg_r.mode               <= ref_mode_e'(wd[REF_MODE_LSB+:REF_MODE_W]);
+            ref_cfg_r.postpone_limit     <= wd[REF_POSTPONE_LSB+:LIMIT_W];
+            ref_cfg_r.pullin_limit       <= wd[REF_PULLIN_LSB+:LIMIT_W];
+            ref_cfg_r.fallback_threshold <= wd[REF_FALLBACK_LSB+:REF_FALLBACK_W];
+            ref_cfg_r.sr_request         <= wd[REF_SR_REQ_BIT];
+          end
+          REG_REF_IDLE: begin
+            ref_cfg_r.pd_idle <= wd[REF_IDLE_PD_LSB+:REF_IDLE_W];
+            ref_cfg_r.sr_idle <= wd[REF_IDLE_SR_LSB+:REF_IDLE_W];
+          end
+          REG_SCHED_AGE:    sched_cfg_r.age_cap <= wd[SCHED_AGE_W-1:0];
+          REG_SCHED_WMARK: begin
+            sched_cfg_r.wq_high <= wd[WMARK_HIGH_LSB+:WMARK_W];
+            sched_cfg_r.wq_low  <= wd[WMARK_LOW_LSB+:WMARK_W];
+          end
           REG_HIST_CTRL:    hist_width_r <= wd[HIST_WIDTH_W-1:0];
           REG_INIT_LEN:     init_len_r <= wd[INIT_IDX_W:0];
           default: begin
@@ -301,10 +328,14 @@ module evn_frontend
         end
         for (int i = 0; i < INIT_DEPTH; i++) begin
           if (wa == (REG_INIT_BASE + ADDR_W'(INIT_STRIDE_BYTES * i))) begin
-            init_w0_r[i] <= wd;
+            init_seq_r[i].cmd   <= cmd_e'(wd[INIT_CMD_LSB+:$bits(cmd_e)]);
+            init_seq_r[i].bg    <= wd[INIT_BG_LSB+:BG_W];
+            init_seq_r[i].ba    <= wd[INIT_BA_LSB+:BA_W];
+            init_seq_r[i].col   <= wd[INIT_COL_LSB+:COL_W];
+            init_seq_r[i].delay <= wd[INIT_DELAY_LSB+:INIT_DELAY_W];
           end
           if (wa == (REG_INIT_BASE + ADDR_W'(INIT_STRIDE_BYTES * i + 4))) begin
-            init_w1_r[i] <= wd[ROW_W-1:0];
+            init_seq_r[i].row <= wd[ROW_W-1:0];
           end
         end
       end
@@ -511,6 +542,10 @@ module evn_frontend
   logic                        rvalid_r;
   logic                        rd_is_table;
   logic                        rd_is_count;
+  logic      [AXIL_DATA_W-1:0] ref_ctrl_word;
+  logic      [AXIL_DATA_W-1:0] ref_idle_word;
+  logic      [AXIL_DATA_W-1:0] wmark_word;
+  logic      [AXIL_DATA_W-1:0] init_word0    [INIT_DEPTH];
 
   assign ar_take     = i_s_axil_arvalid && o_s_axil_arready;
   assign rd_is_table = (ra_r[15:10] == 6'b000100);
@@ -519,6 +554,27 @@ module evn_frontend
   assign rd_tbl_req  = (rd_state_r == R_LOOK) && rd_is_table && !tbl_rd;
   assign o_cnt_rd    = (rd_state_r == R_LOOK) && rd_is_count;
   assign o_cnt_addr  = {ra_r[15:2], 2'b00};
+
+  // Read words of listed fields
+  always_comb begin
+    ref_ctrl_word = (32'(ref_cfg_r.enable) << REF_ENABLE_BIT)
+                    | (32'(ref_cfg_r.mode) << REF_MODE_LSB)
+                    | (32'(ref_cfg_r.postpone_limit) << REF_POSTPONE_LSB)
+                    | (32'(ref_cfg_r.pullin_limit) << REF_PULLIN_LSB)
+                    | (32'(ref_cfg_r.fallback_threshold) << REF_FALLBACK_LSB)
+                    | (32'(ref_cfg_r.sr_request) << REF_SR_REQ_BIT);
+    ref_idle_word = (32'(ref_cfg_r.pd_idle) << REF_IDLE_PD_LSB)
+                    | (32'(ref_cfg_r.sr_idle) << REF_IDLE_SR_LSB);
+    wmark_word = (32'(sched_cfg_r.wq_high) << WMARK_HIGH_LSB)
+                 | (32'(sched_cfg_r.wq_low) << WMARK_LOW_LSB);
+    for (int i = 0; i < INIT_DEPTH; i++) begin
+      init_word0[i] = (32'(init_seq_r[i].cmd) << INIT_CMD_LSB)
+                      | (32'(init_seq_r[i].bg) << INIT_BG_LSB)
+                      | (32'(init_seq_r[i].ba) << INIT_BA_LSB)
+                      | (32'(init_seq_r[i].col) << INIT_COL_LSB)
+                      | (32'(init_seq_r[i].delay) << INIT_DELAY_LSB);
+    end
+  end
 
   always_comb begin
     local_value = '0;
@@ -550,14 +606,14 @@ module evn_frontend
       REG_MASK_BG1: local_value = 32'(mask_r[3]);
       REG_MASK_BA0: local_value = 32'(mask_r[4]);
       REG_MASK_BA1: local_value = 32'(mask_r[5]);
-      REG_REF_CTRL: local_value = 32'(ref_ctrl_r);
+      REG_REF_CTRL: local_value = ref_ctrl_word;
       REG_REF_LIMITS:
       local_value = (32'(ref_limits_r.postpone) << REF_POSTPONE_LSB)
                     | (32'(ref_limits_r.pullin) << REF_PULLIN_LSB)
                     | (32'(ref_limits_r.fallback) << REF_FALLBACK_LSB);
-      REG_REF_IDLE: local_value = ref_idle_r;
-      REG_SCHED_AGE: local_value = 32'(sched_age_r);
-      REG_SCHED_WMARK: local_value = 32'(sched_wmark_r);
+      REG_REF_IDLE: local_value = ref_idle_word;
+      REG_SCHED_AGE: local_value = 32'(sched_cfg_r.age_cap);
+      REG_SCHED_WMARK: local_value = wmark_word;
       REG_HIST_CTRL: local_value = 32'(hist_width_r);
       REG_INIT_LEN: local_value = 32'(init_len_r);
       default: begin
@@ -573,7 +629,7 @@ module evn_frontend
     if (ra_r[15:8] == 8'h08) begin
       for (int i = 0; i < INIT_DEPTH; i++) begin
         if (ra_r[7:3] == 5'(i)) begin
-          local_value = ra_r[2] ? 32'(init_w1_r[i]) : init_w0_r[i];
+          local_value = ra_r[2] ? 32'(init_seq_r[i].row) : init_word0[i];
         end
       end
     end
@@ -676,29 +732,13 @@ module evn_frontend
   // Configuration outputs
   // ==========================================================================
   always_comb begin
-    o_chan_cfg                            = '0;
-    o_chan_cfg.timing                     = timing_r;
-    o_chan_cfg.refresh.enable             = ref_ctrl_r[REF_ENABLE_BIT];
-    o_chan_cfg.refresh.mode               = ref_mode_e'(ref_ctrl_r[REF_MODE_LSB+:2]);
-    o_chan_cfg.refresh.postpone_limit     = ref_ctrl_r[REF_POSTPONE_LSB+:LIMIT_W];
-    o_chan_cfg.refresh.pullin_limit       = ref_ctrl_r[REF_PULLIN_LSB+:LIMIT_W];
-    o_chan_cfg.refresh.fallback_threshold = ref_ctrl_r[REF_FALLBACK_LSB+:5];
-    o_chan_cfg.refresh.pd_idle            = ref_idle_r[15:0];
-    o_chan_cfg.refresh.sr_idle            = ref_idle_r[31:16];
-    o_chan_cfg.refresh.sr_request         = ref_ctrl_r[REF_SR_REQ_BIT];
-    o_chan_cfg.sched.age_cap              = sched_age_r;
-    o_chan_cfg.sched.wq_high              = sched_wmark_r[6:0];
-    o_chan_cfg.sched.wq_low               = sched_wmark_r[14:8];
-    o_chan_cfg.init_len                   = init_len_r;
-    o_chan_cfg.hist_width                 = LAT_SHIFT_W'(hist_width_r);
-    for (int i = 0; i < INIT_DEPTH; i++) begin
-      o_chan_cfg.init_seq[i].cmd   = cmd_e'(init_w0_r[i][3:0]);
-      o_chan_cfg.init_seq[i].bg    = init_w0_r[i][5:4];
-      o_chan_cfg.init_seq[i].ba    = init_w0_r[i][7:6];
-      o_chan_cfg.init_seq[i].col   = init_w0_r[i][13:8];
-      o_chan_cfg.init_seq[i].delay = init_w0_r[i][31:16];
-      o_chan_cfg.init_seq[i].row   = init_w1_r[i];
-    end
+    o_chan_cfg            = '0;
+    o_chan_cfg.timing     = timing_r;
+    o_chan_cfg.refresh    = ref_cfg_r;
+    o_chan_cfg.sched      = sched_cfg_r;
+    o_chan_cfg.init_len   = init_len_r;
+    o_chan_cfg.init_seq   = init_seq_r;
+    o_chan_cfg.hist_width = LAT_SHIFT_W'(hist_width_r);
   end
 
   always_comb begin

@@ -78,10 +78,21 @@ package evn_reg_pkg;
 
   localparam int REF_ENABLE_BIT = 0;
   localparam int REF_MODE_LSB = 1;
+  localparam int REF_MODE_W = 2;
   localparam int REF_POSTPONE_LSB = 4;
   localparam int REF_PULLIN_LSB = 8;
   localparam int REF_FALLBACK_LSB = 12;
+  localparam int REF_FALLBACK_W = 5;
   localparam int REF_SR_REQ_BIT = 24;
+
+  localparam int REF_IDLE_PD_LSB = 0;
+  localparam int REF_IDLE_SR_LSB = 16;
+  localparam int REF_IDLE_W = 16;
+
+  localparam int SCHED_AGE_W = 16;
+  localparam int WMARK_HIGH_LSB = 0;
+  localparam int WMARK_LOW_LSB = 8;
+  localparam int WMARK_W = 7;
 
   // ==========================================================================
   // Timing table, init sequence, table descriptors, counters
@@ -101,6 +112,12 @@ package evn_reg_pkg;
   localparam int GEOM_ECC_BIT = 31;
 
   localparam int INIT_STRIDE_BYTES = 8;
+  localparam int INIT_CMD_LSB = 0;
+  localparam int INIT_BG_LSB = 4;
+  localparam int INIT_BA_LSB = 6;
+  localparam int INIT_COL_LSB = 8;
+  localparam int INIT_DELAY_LSB = 16;
+  localparam int INIT_DELAY_W = 16;
 
   localparam logic [ADDR_W-1:0] REG_CYCLES_LO = 16'h2000;
   localparam logic [ADDR_W-1:0] REG_CYCLES_HI = 16'h2004;
