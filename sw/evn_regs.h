@@ -131,6 +131,7 @@
  * ============================================================================
  */
 #define EVN_TIMING(i)              (0x0400u + 4u * (uint32_t)(i))
+#define EVN_TIMING_VALUE(n)        ((uint32_t)(n) & 0xFFFFu)
 
 enum evn_timing {
   EVN_T_RCD      = 0,
@@ -174,6 +175,7 @@ enum evn_timing {
 #define EVN_INIT_COL(c)            (((uint32_t)(c) & 0x3Fu) << 8)
 #define EVN_INIT_DELAY(d)          (((uint32_t)(d) & 0xFFFFu) << 16)
 #define EVN_INIT_ROW(r)            ((uint32_t)(r) & 0x1FFFFu)
+#define EVN_INIT_LEN_ENTRIES(n)    ((uint32_t)(n) & 0x3Fu)
 
 enum evn_cmd {
   EVN_CMD_NOP   = 0x0,
