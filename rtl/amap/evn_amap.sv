@@ -27,7 +27,7 @@ module evn_amap
     input  logic      [NUM_CHANNELS-1:0]                i_rd_credit,
     output logic      [NUM_CHANNELS-1:0]                o_fence_wait,
     input  logic      [NUM_CHANNELS-1:0][COUNTER_W-1:0] i_wr_enq_count,
-    input  logic      [NUM_CHANNELS-1:0]                i_wr_issued
+    input  logic      [NUM_CHANNELS-1:0][COUNTER_W-1:0] i_wr_retired
 );
 
   localparam int PART_LINES = ROB_LINES / NUM_CHANNELS;
@@ -84,13 +84,12 @@ module evn_amap
   // ==========================================================================
   // Fence
   // ==========================================================================
-  // Issued writes are counted here and compared with the snapshot of pushed
-  // window bursts taken at dispatch. The difference is tested as a signed
-  // value, so both counters may wrap. The issue pulses are registered first,
-  // because they come from the channel's arbiter late in the cycle. The count
-  // then lags by one cycle, which can only hold a fence longer.
-  logic [NUM_CHANNELS-1:0]                                  wr_issued_r;
-  logic [NUM_CHANNELS-1:0][   COUNTER_W-1:0]                issued_r;
+  // A fenced slot waits until the number of each channel's oldest queued
+  // burst has reached the count of pushed bursts taken at dispatch. Both
+  // counts wrap, so the difference is tested as a signed value. The retired
+  // count is registered here because it comes from the channel, and the extra
+  // cycle of lag can only hold a fence longer.
+  logic [NUM_CHANNELS-1:0][   COUNTER_W-1:0]                wr_retired_r;
   logic [       SLOTS-1:0][NUM_CHANNELS-1:0][COUNTER_W-1:0] snap_r;
   logic [       SLOTS-1:0][NUM_CHANNELS-1:0]                reached_r;
   logic [       SLOTS-1:0]                                  fence_r;
@@ -101,23 +100,19 @@ module evn_amap
   always_comb begin
     for (int s = 0; s < SLOTS; s++) begin
       for (int c = 0; c < NUM_CHANNELS; c++) begin
-        distance[s][c] = issued_r[c] - snap_r[s][c];
+        distance[s][c] = wr_retired_r[c] - snap_r[s][c];
       end
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      wr_issued_r  <= '0;
-      issued_r     <= '0;
+      wr_retired_r <= '0;
       fence_r      <= '0;
       reached_r    <= '1;
       fence_wait_r <= '0;
     end else begin
-      for (int c = 0; c < NUM_CHANNELS; c++) begin
-        issued_r[c] <= issued_r[c] + COUNTER_W'(wr_issued_r[c]);
-      end
-      wr_issued_r <= i_wr_issued;
+      wr_retired_r <= i_wr_retired;
       for (int s = 0; s < SLOTS; s++) begin
         if (i_job_valid && (int'(i_job.slot) == s)) begin
           fence_r[s]   <= i_job.fence;
@@ -520,6 +515,10 @@ module evn_amap
     assert property (@(posedge i_clk) disable iff (!i_rst_n) i_line_free[c] <= 3'd4);
     a_piece_count :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(piece_count[c]) <= PIECE_DEPTH);
+    a_retired_not_ahead :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) $signed(
+        i_wr_enq_count[c] - wr_retired_r[c]
+    ) >= 0);
   end
   a_depths_pow2 :
   assert property (@(posedge i_clk)

@@ -17,14 +17,14 @@ module evn_channel
     output logic      o_init_done,
 
     // Queue inputs
-    input  logic      i_rd_valid,
-    input  rd_piece_t i_rd,
-    output logic      o_rd_credit,
-    input  logic      i_wr_valid,
-    input  wr_burst_t i_wr,
-    output logic      o_wr_credit,
-    output logic      o_wr_issued,
-    input  logic      i_fence_wait,
+    input  logic                      i_rd_valid,
+    input  rd_piece_t                 i_rd,
+    output logic                      o_rd_credit,
+    input  logic                      i_wr_valid,
+    input  wr_burst_t                 i_wr,
+    output logic                      o_wr_credit,
+    output logic      [COUNTER_W-1:0] o_wr_retired,
+    input  logic                      i_fence_wait,
 
     // PHY
     output logic     [           1:0] o_phy_cmd_valid,
@@ -130,6 +130,7 @@ module evn_channel
       .i_wr_valid   (i_wr_valid),
       .i_wr         (i_wr),
       .o_wr_credit  (o_wr_credit),
+      .o_wr_retired (o_wr_retired),
       .i_fence_wait (i_fence_wait),
       .o_col_valid  (col_valid),
       .o_col        (col_cmd),
@@ -282,15 +283,6 @@ module evn_channel
   // ==========================================================================
 
   always_comb begin
-    o_wr_issued = 1'b0;
-    for (int slot = 0; slot < 2; slot++) begin
-      if (issue_valid[slot] && issue[slot].cmd == CMD_WR) begin
-        o_wr_issued = 1'b1;
-      end
-    end
-  end
-
-  always_comb begin
     o_events               = '0;
     o_events.ref_postponed = ev_postponed;
     o_events.ref_forced    = ev_forced;
@@ -356,6 +348,24 @@ module evn_channel
         && (o_phy_cmd[slot].cmd == CMD_PDE || (o_phy_cmd[slot].cmd == CMD_SRE && !request_r[1]))
       |-> !push_r && !queued_r);
   end
+
+  // The retired count stays within the bursts pushed, and reaches their
+  // count once the write queue has been empty for two cycles.
+  logic [COUNTER_W-1:0] pushed_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pushed_r <= '0;
+    end else begin
+      pushed_r <= pushed_r + COUNTER_W'(i_wr_valid);
+    end
+  end
+
+  a_retired_not_ahead :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $signed(pushed_r - o_wr_retired) >= 0);
+  a_retired_empty :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    ((wr_pending == '0) && !i_wr_valid) [* 2] |=> (o_wr_retired == pushed_r));
 `endif
 
 endmodule

@@ -151,7 +151,7 @@ module evn_top
   wr_burst_t    [NUM_CHANNELS-1:0]                wr_burst;
   logic         [NUM_CHANNELS-1:0]                wr_credit;
   logic         [NUM_CHANNELS-1:0][COUNTER_W-1:0] wr_enq_count;
-  logic         [NUM_CHANNELS-1:0]                wr_issued;
+  logic         [NUM_CHANNELS-1:0][COUNTER_W-1:0] wr_retired;
 
   logic         [NUM_CHANNELS-1:0]                rob_wr_valid;
   rob_wr_t      [NUM_CHANNELS-1:0]                rob_wr;
@@ -281,7 +281,7 @@ module evn_top
       .i_rd_credit   (rd_credit),
       .o_fence_wait  (fence_wait),
       .i_wr_enq_count(wr_enq_count),
-      .i_wr_issued   (wr_issued)
+      .i_wr_retired  (wr_retired)
   );
 
   // ==========================================================================
@@ -352,7 +352,7 @@ module evn_top
         .i_wr_valid     (wr_valid[ch]),
         .i_wr           (wr_burst[ch]),
         .o_wr_credit    (wr_credit[ch]),
-        .o_wr_issued    (wr_issued[ch]),
+        .o_wr_retired   (wr_retired[ch]),
         .i_fence_wait   (fence_wait[ch]),
         .o_phy_cmd_valid(o_phy_cmd_valid[ch]),
         .o_phy_cmd      (o_phy_cmd[ch]),
