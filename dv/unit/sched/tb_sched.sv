@@ -22,6 +22,7 @@ module tb_sched #(
   localparam int ALL_REF_BOUND = 400;
   localparam int DRAIN_HOLD = 8 * WQ_DEPTH;
   localparam int MAX_ERRORS = 20;
+  localparam int RETIRED_LAG = 3;
 
   // Device timing in tCK, the reset values of the timing table
   localparam int T_RCD_CK = 15;
@@ -113,6 +114,7 @@ module tb_sched #(
     int                    tag;
     longint                order;
     int                    accepted;
+    int                    number;
     int                    issued;
     int                    older;
     logic [LINE_W-1:0]     data;
@@ -145,6 +147,7 @@ module tb_sched #(
   logic                        wr_valid;
   wr_burst_t                   wr;
   logic                        wr_credit;
+  logic       [ COUNTER_W-1:0] wr_retired;
   logic                        fence_wait;
   logic                        col_valid;
   phy_cmd_t                    col;
@@ -183,6 +186,7 @@ module tb_sched #(
       .i_wr_valid   (wr_valid),
       .i_wr         (wr),
       .o_wr_credit  (wr_credit),
+      .o_wr_retired (wr_retired),
       .i_fence_wait (fence_wait),
       .o_col_valid  (col_valid),
       .o_col        (col),
@@ -282,7 +286,8 @@ module tb_sched #(
   int                             rf_count;
   int                             force_since        [      MAX_BANKS];
 
-  // fence stand-in
+  // fence stand-in and retired count
+  int                             retired_seen       [              $];
   int                             fence_target;
   int                             fence_start;
   bit                             fence_request;
@@ -713,6 +718,31 @@ module tb_sched #(
       if (ts.open[b]) $display("    bank %0d row %0d", b, ts.row[b]);
   endtask
 
+  // Number of the oldest queued write, or the count accepted when none is
+  // queued. The pending list is kept in acceptance order.
+  function automatic int oldest_write();
+    foreach (pending[i]) if (reqs[pending[i]].write) return reqs[pending[i]].number;
+    return wr_accepted;
+  endfunction
+
+  // The retired count may trail the queue by RETIRED_LAG samples of this
+  // testbench, never lead it.
+  task automatic check_retired();
+    int now;
+    now = oldest_write();
+    retired_seen.push_back(now);
+    if (retired_seen.size() > RETIRED_LAG + 1) void'(retired_seen.pop_front());
+    if (int'(wr_retired) > now)
+      fail($sformatf("retired count %0d ahead of oldest queued write %0d", wr_retired, now));
+    if (retired_seen.size() == RETIRED_LAG + 1 && int'(wr_retired) < retired_seen[0])
+      fail($sformatf(
+           "retired count %0d behind %0d of %0d samples earlier",
+           wr_retired,
+           retired_seen[0],
+           RETIRED_LAG
+           ));
+  endtask
+
   task automatic complete(int id);
     int index[$];
     index = pending.find_first_index(x) with (x == id);
@@ -1063,6 +1093,7 @@ module tb_sched #(
       r.accepted      = cyc;
       r.order         = order_next++;
       r.older         = pending.size();
+      r.number        = wr_accepted;
       key             = addr_key(r.bank, r.row, r.col);
       ref_mem[key]    = merge(ref_read(key), r.data, r.mask);
       reqs[drv_wr_id] = r;
@@ -1655,13 +1686,14 @@ module tb_sched #(
       end
 
       accept_pushes();
+      check_retired();
       check_drain();
       track_drain_hold();
       check_bank_outputs();
       check_progress();
 
       // fence stand-in
-      if (fence_wait && wr_done >= fence_target) begin
+      if (fence_wait && oldest_write() >= fence_target) begin
         fence_wait <= 1'b0;
         fence_count++;
         if (cyc - fence_start > fence_max) fence_max = cyc - fence_start;
@@ -2267,6 +2299,7 @@ module tb_sched #(
     rf_request = 1'b0;
     fence_request = 1'b0;
     fence_target = 0;
+    retired_seen.delete();
     first_accept = NEVER;
     last_done = 0;
 
@@ -2318,6 +2351,8 @@ module tb_sched #(
 
     wait_cycles(30);
     if (pending.size() != 0) fail($sformatf("%0d requests never issued", pending.size()));
+    if (int'(wr_retired) != wr_accepted)
+      fail($sformatf("retired count %0d after %0d writes", wr_retired, wr_accepted));
     if (rd_credit_total != rd_accepted)
       fail($sformatf("%0d read credits for %0d pieces", rd_credit_total, rd_accepted));
     if (wr_credit_total != wr_accepted)
