@@ -107,7 +107,10 @@ given, and each is raised in section 7.
   writes to different rows issue out of order, the count can be reached while
   an older burst is still queued. That burst is already in the channel and is
   therefore ordered before the fenced reads, so the rule is safe for bursts
-  that have been pushed. ``order.m`` checks this.
+  that have been pushed. ``order.m`` checks this. The RTL compares the count
+  with ``wr_retired`` instead, the number of the oldest burst still queued, so
+  the fence also meets the wording of section 8.2 when writes issue out of
+  order.
 * Commands granted in one cycle must be checked against each other, not only
   against the registered ready bits. The model takes that as the arbiter's
   job (finding 4).
