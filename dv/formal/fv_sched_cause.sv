@@ -67,6 +67,7 @@ module fv_sched_cause
       .i_wr_valid   (i_wr_valid),
       .i_wr         (wr),
       .o_wr_credit  (wr_credit),
+      .o_wr_retired (),
       .i_fence_wait (i_fence_wait),
       .o_col_valid  (col_valid),
       .o_col        (col),

@@ -50,6 +50,7 @@ module fv_sched_hold
       .i_wr_valid   (i_wr_valid),
       .i_wr         (i_wr),
       .o_wr_credit  (),
+      .o_wr_retired (),
       .i_fence_wait (i_fence_wait),
       .o_col_valid  (),
       .o_col        (),

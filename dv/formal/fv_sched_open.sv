@@ -60,6 +60,7 @@ module fv_sched_open
       .i_wr_valid   (i_wr_valid),
       .i_wr         (wr),
       .o_wr_credit  (wr_credit),
+      .o_wr_retired (),
       .i_fence_wait (i_fence_wait),
       .o_col_valid  (col_valid),
       .o_col        (col),
