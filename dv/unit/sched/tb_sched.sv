@@ -23,6 +23,11 @@ module tb_sched #(
   localparam int DRAIN_HOLD = 8 * WQ_DEPTH;
   localparam int MAX_ERRORS = 20;
 
+  // Cycles that o_wr_retired may trail the true retired number, and the
+  // depth of the history kept to measure the lag
+  localparam int RETIRE_LAG = 4;
+  localparam int RETIRE_HISTORY = 32;
+
   // Device timing in tCK, the reset values of the timing table
   localparam int T_RCD_CK = 15;
   localparam int T_RP_CK = 15;
@@ -121,6 +126,13 @@ module tb_sched #(
     bit                    expect_changed[16];
   } request_t;
 
+  typedef struct {
+    int unsigned number;
+    int          bank;
+    int          row;
+    int          col;
+  } queued_write_t;
+
   typedef enum int {
     SRC_COL = 0,
     SRC_ROW = 1,
@@ -166,6 +178,7 @@ module tb_sched #(
   logic       [ NUM_BANKS-1:0] rd_pending;
   logic       [ NUM_BANKS-1:0] wr_pending;
   logic                        drain;
+  logic       [ COUNTER_W-1:0] wr_retired;
 
   always #5 clk = ~clk;
 
@@ -203,7 +216,8 @@ module tb_sched #(
       .o_bank_busy  (bank_busy),
       .o_rd_pending (rd_pending),
       .o_wr_pending (wr_pending),
-      .o_drain      (drain)
+      .o_drain      (drain),
+      .o_wr_retired (wr_retired)
   );
 
   // ==========================================================================
@@ -331,6 +345,17 @@ module tb_sched #(
   bit                             col_at             [int];
   int                             first_rd_bank      [      MAX_BANKS];
   int                             done_cycle         [int];
+
+  // retired write count
+  queued_write_t                  unretired          [              $];
+  int unsigned                    retire_accepted;
+  int unsigned                    retire_issued;
+  int unsigned                    retire_true;
+  logic           [COUNTER_W-1:0] retire_last;
+  int unsigned                    retire_history     [ RETIRE_HISTORY];
+  int                             retire_lag_max;
+  int                             behind_cycles;
+  int                             retire_gap_max;
 
   // row-hit priority tracking
   int                             group_cmd_at       [NUM_BANK_GROUPS];
@@ -1522,6 +1547,111 @@ module tb_sched #(
   endtask
 
   // ==========================================================================
+  // Retired write count
+  // ==========================================================================
+  // Writes are numbered as they are pushed. A WR grant retires the oldest
+  // queued write with its bank, open row and column, because writes to one
+  // row issue in acceptance order. The true value is the number of the
+  // oldest write still queued, or the count pushed when none is.
+  function automatic int serial_diff(int unsigned a, int unsigned b);
+    return int'(a - b);
+  endfunction
+
+  task automatic retire_write(int bank, int column);
+    int found;
+    found = -1;
+    foreach (unretired[i]) begin
+      if (unretired[i].bank == bank && unretired[i].row == ts.row[bank] && unretired[i].col == column)
+      begin
+        found = i;
+        break;
+      end
+    end
+    if (found < 0) begin
+      fail($sformatf(
+           "retire count: WR bank %0d row %0d col %0d matches no numbered write",
+           bank,
+           ts.row[bank],
+           column
+           ));
+      return;
+    end
+    unretired.delete(found);
+    retire_issued++;
+  endtask
+
+  task automatic check_retired();
+    int lag;
+    if ($isunknown(wr_retired)) begin
+      fail("o_wr_retired is unknown");
+      return;
+    end
+
+    if (serial_diff(wr_retired, retire_true) > 0) begin
+      fail($sformatf(
+           "o_wr_retired %0d is ahead of the oldest queued write %0d (%0d writes pushed, %0d issued)",
+           wr_retired,
+           retire_true,
+           retire_accepted,
+           retire_issued
+           ));
+    end
+    if (serial_diff(wr_retired, retire_last) < 0) begin
+      fail($sformatf("o_wr_retired fell from %0d to %0d", retire_last, wr_retired));
+    end
+    if (serial_diff(wr_retired, retire_history[RETIRE_LAG]) < 0) begin
+      fail($sformatf(
+           "o_wr_retired %0d still below %0d, the true value %0d cycles ago",
+           wr_retired,
+           retire_history[RETIRE_LAG],
+           RETIRE_LAG
+           ));
+    end
+
+    lag = RETIRE_HISTORY;
+    for (int k = 0; k < RETIRE_HISTORY; k++) begin
+      if (serial_diff(wr_retired, retire_history[k]) >= 0) begin
+        lag = k;
+        break;
+      end
+    end
+    if (lag > retire_lag_max) retire_lag_max = lag;
+    retire_last = wr_retired;
+  endtask
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      unretired.delete();
+      retire_accepted = 0;
+      retire_issued   = 0;
+      retire_true     = 0;
+      retire_last     = '0;
+      foreach (retire_history[k]) retire_history[k] = 0;
+    end else begin
+      // true value at the start of this cycle first
+      for (int k = RETIRE_HISTORY - 1; k > 0; k--) retire_history[k] = retire_history[k-1];
+      retire_history[0] = retire_true;
+      check_retired();
+
+      if (col_valid && col_grant && col.cmd == CMD_WR)
+        retire_write(bank_of(col.bg, col.ba), int'(col.col));
+
+      if (wr_valid) begin
+        unretired.push_back('{number: retire_accepted, bank: bank_of(wr.bg, wr.ba),
+                            row: int'(wr.row), col: int'(wr.col)});
+        retire_accepted++;
+      end
+
+      retire_true = (unretired.size() != 0) ? unretired[0].number : retire_accepted;
+      if (serial_diff(retire_issued, retire_true) > 0) begin
+        behind_cycles++;
+        if (serial_diff(retire_issued, retire_true) > retire_gap_max)
+          retire_gap_max = serial_diff(retire_issued, retire_true);
+      end
+    end
+  end
+
+  // ==========================================================================
   // Main cycle
   // ==========================================================================
   always @(posedge clk) begin
@@ -2229,6 +2359,9 @@ module tb_sched #(
     drain_rd_bursts = 0;
     pre_hit_checks = 0;
     hit_choice_checks = 0;
+    retire_lag_max = 0;
+    behind_cycles = 0;
+    retire_gap_max = 0;
     for (int b = 0; b < MAX_BANKS; b++) begin
       force_since[b]   = NEVER;
       first_rd_bank[b] = NEVER;
@@ -2341,6 +2474,9 @@ module tb_sched #(
              max_wait, cfg.age_cap, longest_pieces, MAX_REC_BURSTS);
     $display("%s: row-hit rules checked on %0d PRE offers and %0d row-miss offers", test_name,
              pre_hit_checks, hit_choice_checks);
+    $display(
+        "%s: o_wr_retired trailed by at most %0d cycles (bound %0d), true value behind the issued count in %0d cycles, by up to %0d writes",
+        test_name, retire_lag_max, RETIRE_LAG, behind_cycles, retire_gap_max);
     if (window > 0) begin
       $display("%s: data-bus utilization %0.1f%% (%0d bursts in %0d cycles)", test_name,
                100.0 * real'(col_cycles) / real'(window), col_cycles, window);
