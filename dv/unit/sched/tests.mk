@@ -242,6 +242,14 @@ sched_stay_ARGS                   := +TEST=stay
 sched_stay_SEED                   := 101
 sched_stay_RANDSTATE              := evn_sched
 
+TESTS += sched_retire_held
+sched_retire_held_FILES           := dv/unit/sched/sched.f
+sched_retire_held_TOP             := tb_sched
+sched_retire_held_C               :=
+sched_retire_held_ARGS            := +TEST=retire_held
+sched_retire_held_SEED            := 113
+sched_retire_held_RANDSTATE       := evn_sched
+
 TESTS += sched_cause_rand
 sched_cause_rand_FILES            := dv/unit/sched/cause.f
 sched_cause_rand_TOP              := tb_sched_cause
