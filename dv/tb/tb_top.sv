@@ -496,6 +496,7 @@ module tb_top
   `include "tb_tests_entry.sv"
   `include "tb_tests_ecc.sv"
   `include "tb_tests_ecc_policy.sv"
+  `include "tb_tests_regs.sv"
   `include "tb_cover.sv"
 
   // ==========================================================================
@@ -682,6 +683,7 @@ module tb_top
   `define TB_TEST_ecc_first_error
   `define TB_TEST_ecc_race
   `define TB_TEST_ecc_wait_worst
+  `define TB_TEST_reg_fields
   `define TB_TEST_others
 `endif
 
@@ -1083,6 +1085,13 @@ module tb_top
       finish_test();
     end
 `endif
+`ifdef TB_TEST_reg_fields
+  initial
+    if (selected_test() == "reg_fields") begin
+      test_reg_fields();
+      finish_test();
+    end
+`endif
 `ifdef TB_TEST_others
   initial
     if (!(selected_test() inside {
@@ -1135,7 +1144,8 @@ module tb_top
       "ecc_policy_inflight",
       "ecc_first_error",
       "ecc_race",
-      "ecc_wait_worst"
+      "ecc_wait_worst",
+      "reg_fields"
   })) begin
       run_review_test(selected_test());
       finish_test();

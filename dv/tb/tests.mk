@@ -154,6 +154,14 @@ top_refresh_rate_ARGS  := +TEST=refresh_rate
 top_refresh_rate_SEED  := 32
 top_refresh_rate_RANDSTATE := evn_top
 
+TESTS += top_reg_fields
+top_reg_fields_FILES := dv/tb/top.f
+top_reg_fields_TOP   := tb_top
+top_reg_fields_C     := dv/model/evn_model.c
+top_reg_fields_ARGS  := +TEST=reg_fields
+top_reg_fields_SEED  := 35
+top_reg_fields_RANDSTATE := evn_top
+
 # ============================================================================
 # Other builds
 # ============================================================================
