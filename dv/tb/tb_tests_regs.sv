@@ -213,9 +213,9 @@ task automatic test_reg_fields();
     fail($sformatf("%0d host reads with an empty ring", u_host.read_bursts));
 
   // Read count and result
-  if (regs_mismatches != 0) fail($sformatf("%0d register reads mismatched", regs_mismatches));
-  if (regs_checked != 4 * REGS_TOTAL + 5)
-    fail($sformatf("%0d register reads checked, not %0d", regs_checked, 4 * REGS_TOTAL + 5));
   $display("%0d registers, %0d reads checked, %0d mismatches", regs_map.size() + 1, regs_checked,
            regs_mismatches);
+  if (regs_checked != 4 * REGS_TOTAL + 5)
+    fail($sformatf("%0d register reads checked, not %0d", regs_checked, 4 * REGS_TOTAL + 5));
+  if (regs_mismatches != 0) fail($sformatf("%0d register reads mismatched", regs_mismatches));
 endtask
