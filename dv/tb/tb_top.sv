@@ -497,6 +497,7 @@ module tb_top
   `include "tb_tests_ecc.sv"
   `include "tb_tests_ecc_policy.sv"
   `include "tb_tests_fence.sv"
+  `include "tb_tests_regs.sv"
   `include "tb_cover.sv"
 
   // ==========================================================================
@@ -684,6 +685,7 @@ module tb_top
   `define TB_TEST_ecc_race
   `define TB_TEST_ecc_wait_worst
   `define TB_TEST_fence_order
+  `define TB_TEST_reg_fields
   `define TB_TEST_others
 `endif
 
@@ -1092,6 +1094,13 @@ module tb_top
       finish_test();
     end
 `endif
+`ifdef TB_TEST_reg_fields
+  initial
+    if (selected_test() == "reg_fields") begin
+      test_reg_fields();
+      finish_test();
+    end
+`endif
 `ifdef TB_TEST_others
   initial
     if (!(selected_test() inside {
@@ -1145,7 +1154,8 @@ module tb_top
       "ecc_first_error",
       "ecc_race",
       "ecc_wait_worst",
-      "fence_order"
+      "fence_order",
+      "reg_fields"
   })) begin
       run_review_test(selected_test());
       finish_test();
