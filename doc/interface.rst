@@ -163,7 +163,8 @@ Offset      Name              Access Fields
 0x0100      MASK_CH0..1       RW     16:0 row-bit mask of channel bits 0 and 1 (0x0100, 0x0104)
 0x0108      MASK_BG0..1       RW     16:0 row-bit mask of bank-group bits 0 and 1
 0x0110      MASK_BA0..1       RW     16:0 row-bit mask of bank bits 0 and 1
-0x0200      REF_CTRL          RW     0 enable, 2:1 mode, 7:4 postpone, 11:8 pull-in,
+0x0200      REF_CTRL          RW     0 enable, 2:1 mode (0 all-bank, 1 per-bank, 2 round-robin
+                                     per-bank, 3 reserved), 7:4 postpone, 11:8 pull-in,
                                      16:12 fallback threshold, 24 self-refresh request
 0x0204      REF_IDLE          RW     15:0 power-down idle cycles, 31:16 self-refresh idle cycles
 0x0208      SCHED_AGE         RW     15:0 age cap in engine cycles
