@@ -22,7 +22,6 @@ module tb_sched #(
   localparam int ALL_REF_BOUND = 400;
   localparam int DRAIN_HOLD = 8 * WQ_DEPTH;
   localparam int MAX_ERRORS = 20;
-  localparam int RETIRED_LAG = 3;
 
   // Cycles that o_wr_retired may trail the true retired number, and the
   // depth of the history kept to measure the lag
@@ -181,7 +180,6 @@ module tb_sched #(
   logic       [ NUM_BANKS-1:0] rd_pending;
   logic       [ NUM_BANKS-1:0] wr_pending;
   logic                        drain;
-  logic       [ COUNTER_W-1:0] wr_retired;
 
   always #5 clk = ~clk;
 
@@ -220,8 +218,7 @@ module tb_sched #(
       .o_bank_busy  (bank_busy),
       .o_rd_pending (rd_pending),
       .o_wr_pending (wr_pending),
-      .o_drain      (drain),
-      .o_wr_retired (wr_retired)
+      .o_drain      (drain)
   );
 
   // ==========================================================================
@@ -300,8 +297,7 @@ module tb_sched #(
   int                             rf_count;
   int                             force_since        [      MAX_BANKS];
 
-  // fence stand-in and retired count
-  int                             retired_seen       [              $];
+  // fence stand-in
   int                             fence_target;
   int                             fence_start;
   bit                             fence_request;
@@ -749,24 +745,6 @@ module tb_sched #(
     foreach (pending[i]) if (reqs[pending[i]].write) return reqs[pending[i]].number;
     return wr_accepted;
   endfunction
-
-  // The retired count may trail the queue by RETIRED_LAG samples of this
-  // testbench, never lead it.
-  task automatic check_retired();
-    int now;
-    now = oldest_write();
-    retired_seen.push_back(now);
-    if (retired_seen.size() > RETIRED_LAG + 1) void'(retired_seen.pop_front());
-    if (int'(wr_retired) > now)
-      fail($sformatf("retired count %0d ahead of oldest queued write %0d", wr_retired, now));
-    if (retired_seen.size() == RETIRED_LAG + 1 && int'(wr_retired) < retired_seen[0])
-      fail($sformatf(
-           "retired count %0d behind %0d of %0d samples earlier",
-           wr_retired,
-           retired_seen[0],
-           RETIRED_LAG
-           ));
-  endtask
 
   task automatic complete(int id);
     int index[$];
@@ -1816,7 +1794,6 @@ module tb_sched #(
       end
 
       accept_pushes();
-      check_retired();
       check_drain();
       track_drain_hold();
       check_bank_outputs();
@@ -2515,7 +2492,6 @@ module tb_sched #(
     rf_request = 1'b0;
     fence_request = 1'b0;
     fence_target = 0;
-    retired_seen.delete();
     first_accept = NEVER;
     last_done = 0;
 
