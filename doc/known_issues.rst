@@ -162,4 +162,15 @@ No. Item                          Reason
                                   across random streams, and its fixed seed gives 3.978.
 46  Ten-line rows in the proof    fv_rob holds 8 lines, fewer than a ten-line ECC row, so such rows are
                                   checked in simulation only.
+47  Fence test window             top_fence_order_2ch_b8 checks the bursts answered before the fenced
+                                  job's descriptor read, so bursts pushed between that read and the
+                                  dispatch are held by the fence but not checked by the test.
+48  Fence in the order model      The Murphi order model still holds a fence on a count of issued
+                                  writes, which is safe for ordering but weaker than section 8.2, so
+                                  the retired count is checked in simulation only.
+49  Register test scope           top_reg_fields checks every RW register of section 4.1 but not the W1C
+                                  and RO registers, unmapped offsets, WSTRB or REF_LIMITS.
+50  Queue registers out of range  The engine does not check RING_SIZE, CQ_SIZE, RING_TAIL or CQ_HEAD
+                                  against their ranges, and section 4.1 does not define the outcome of
+                                  a value outside them.
 === ============================= ========================================================================
