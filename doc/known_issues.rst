@@ -173,7 +173,8 @@ No. Item                          Reason
 50  Queue registers out of range  The engine does not check RING_SIZE, CQ_SIZE, RING_TAIL or CQ_HEAD
                                   against their ranges, and section 4.1 does not define the outcome of
                                   a value outside them.
-51  Reserved register values     REF_CTRL mode 3 runs as per-bank mode without the pull-in raise of
-                                  section 7.4, INIT_LEN above 32 runs 32 entries, and init commands
-                                  0xE and 0xF pass to the PHY unchecked. None is refused at the write.
+51  Reserved register values      REF_CTRL mode 3 runs as per-bank mode without the pull-in raise of
+                                  section 7.4, INIT_LEN above 32 runs 32 entries, and init command
+                                  codes 0xE and 0xF reach the init sequence as written. None is
+                                  refused at the write, and no test runs them.
 === ============================= ========================================================================
