@@ -38,16 +38,16 @@ The targets and sign-off steps below are missed or not yet run.
 === ============================= ========================================================================
 No. Item                          Reason
 === ============================= ========================================================================
-4   400 MHz in synthesis          Synthesis misses the clock in the shipped build in the refresh
-                                  manager's paths from its offer kind register. A run on the RTL before
-                                  the check stage's last change, which touches no such path, met the
-                                  shipped build with 57.6 ps and missed the one-channel build by 110.1 ps
-                                  in the reorder buffer, so paths in both builds have little margin.
-                                  -8.1 ps over 3 endpoints shipped, while the one-channel build meets it
-                                  with 25.1 ps (make synth).
+4   400 MHz in synthesis          Synthesis misses the clock in the shipped build on paths from the
+                                  refresh manager's offer kind register through the arbiter's grant
+                                  into its timers. Runs on RTL that differs only outside those paths
+                                  have given -146.9 to +57.6 ps there, so the paths have little margin
+                                  and need an RTL change.
+                                  -146.9 ps over 26 endpoints shipped, while the one-channel build
+                                  meets it with 7.4 ps (make synth).
 5   Layout estimate               Synthesis's estimate of wires, clock tree and port buffers misses the
                                   clock in the shipped build.
-                                  By 171 ps shipped, met with 18 ps at one channel (make synth).
+                                  By 202 ps shipped, met with 27 ps at one channel (make synth).
 6   Engine area                   The pooling accumulators and drain buffer hold about 112,000 bits in
                                   flops, each channel's scheduler takes about 220,000 cells, and the
                                   check stage about 180,000.
@@ -177,4 +177,7 @@ No. Item                          Reason
                                   section 7.4, INIT_LEN above 32 runs 32 entries, and init command
                                   codes 0xE and 0xF reach the init sequence as written. None is
                                   refused at the write, and no test runs them.
+52  Host unit layout margin       The host unit meets WC setup with 0.6 ps after routing, so a small
+                                  change in the frontend or fetcher can make it miss (make pnr
+                                  PNR_BLOCKS=host).
 === ============================= ========================================================================
