@@ -287,3 +287,23 @@ E3   An ECC table at D = 512 issues ten-burst     low      N is the burst count 
      and B by 130 cycles in every mode, and a              every burst-count field are sized for ten.
      worst-case wait can pass the stated bound.
 ==== ============================================ ======== ============================================ ==========================
+
+9. Fence after release
+======================
+
+The case below was found in the released RTL by a long random mix, and the
+fence was changed to the retired count of section 9.4.
+
+==== ============================================ ======== ============================================ ==========================
+Case Failing case                                 Severity Fix                                          Covered by
+==== ============================================ ======== ============================================ ==========================
+F1   Two channels, 13 window bursts queued on     medium   The write queue numbers the bursts it        top_fence_order_2ch_b8,
+     channel 1 when a fenced job is dispatched,            accepts and reports the number of its        sched_retire_held
+     four more pushed after it to open rows.               oldest queued burst. The fence waits for
+     The scheduler issues the later ones first,            that number to reach the count of bursts
+     the count of issued WRs reaches the                   pushed at dispatch, whatever order the
+     snapshot, and a row of the job is read                writes issue in.
+     while an earlier burst is still queued.
+     Rows differ, so data stays correct, but the
+     rule of section 8.2 is broken.
+==== ============================================ ======== ============================================ ==========================
