@@ -14,7 +14,6 @@ module evn_sched_wrq
     localparam int BA_USED_W  = (BANK_IDX_W > BG_W) ? BANK_IDX_W - BG_W : BANK_IDX_W,
     localparam int AGE_W      = 16,
     localparam int COUNT_W    = $clog2(DEPTH + 1),
-    localparam int NUMBER_W   = IDX_W + 1,
     localparam int DATA_W     = LINE_W + LINE_BYTES
 ) (
     input logic             i_clk,
@@ -107,7 +106,7 @@ module evn_sched_wrq
   logic [     DEPTH-1:0]                 over_r;
   logic [     DEPTH-1:0]                 hit_r;
   logic [     DEPTH-1:0][  RQ_DEPTH-1:0] dep_r;
-  logic [     DEPTH-1:0][  NUMBER_W-1:0] number_r;
+  logic [     DEPTH-1:0][ COUNTER_W-1:0] number_r;
   logic [   COUNT_W-1:0]                 count_r;
   logic [ COUNTER_W-1:0]                 accepted_r;
   logic                                  credit_r;
@@ -222,7 +221,7 @@ module evn_sched_wrq
         col_r[e]      <= i_burst.col;
         age_r[e]      <= '0;
         dep_r[e]      <= push_dep;
-        number_r[e]   <= accepted_r[NUMBER_W-1:0];
+        number_r[e]   <= accepted_r;
       end
     end
   end
@@ -485,13 +484,9 @@ module evn_sched_wrq
   // ==========================================================================
   // Retired count
   // ==========================================================================
-  // The number of the oldest queued burst is rebuilt from its low bits, which
-  // is exact because at most DEPTH bursts are queued. It is two cycles old.
-  // That can only hold a fence longer, because the number never decreases.
-  logic [ NUMBER_W-1:0] oldest_number;
-  logic [ NUMBER_W-1:0] backlog_nxt;
-  logic [ NUMBER_W-1:0] backlog_r;
-  logic [COUNTER_W-1:0] backlog_accepted_r;
+  // Each entry keeps its whole acceptance number. A write can stay queued
+  // while any number of later writes issue, so no narrower field is exact.
+  logic [COUNTER_W-1:0] oldest_number;
   logic [COUNTER_W-1:0] retired_r;
 
   always_comb begin
@@ -501,17 +496,11 @@ module evn_sched_wrq
     end
   end
 
-  assign backlog_nxt = (count_r == '0) ? '0 : accepted_r[NUMBER_W-1:0] - oldest_number;
-
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      backlog_r          <= '0;
-      backlog_accepted_r <= '0;
-      retired_r          <= '0;
+      retired_r <= '0;
     end else begin
-      backlog_r          <= backlog_nxt;
-      backlog_accepted_r <= accepted_r;
-      retired_r          <= backlog_accepted_r - COUNTER_W'(backlog_r);
+      retired_r <= (count_r == '0) ? accepted_r : oldest_number;
     end
   end
 
@@ -561,23 +550,14 @@ module evn_sched_wrq
   a_bank_copies :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) bank_copies_agree);
 
-  // retired count against full acceptance numbers
-  logic [    DEPTH-1:0][COUNTER_W-1:0] check_number_r;
-  logic [COUNTER_W-1:0]                check_retired;
-
-  always_ff @(posedge i_clk) begin
-    for (int e = 0; e < DEPTH; e++) begin
-      if (i_push && (alloc_idx == IDX_W'(e))) begin
-        check_number_r[e] <= accepted_r;
-      end
-    end
-  end
+  // retired count against the smallest queued number
+  logic [COUNTER_W-1:0] check_retired;
 
   always_comb begin
     check_retired = accepted_r;
     for (int e = 0; e < DEPTH; e++) begin
-      if (valid_r[e] && ($signed(check_number_r[e] - check_retired) < 0)) begin
-        check_retired = check_number_r[e];
+      if (valid_r[e] && ($signed(number_r[e] - check_retired) < 0)) begin
+        check_retired = number_r[e];
       end
     end
   end
