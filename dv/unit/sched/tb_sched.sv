@@ -2316,15 +2316,16 @@ module tb_sched #(
   // Writes to a bank held closed by act_block stay queued while later writes
   // to a row opened by a read issue, so o_wr_retired must stay at the first
   // held write, below a fence taken after the held writes were pushed
-  task automatic check_held(int unsigned first_held, int unsigned fence_point, int held);
+  task automatic check_held(string what, int unsigned first_held, int unsigned fence_point,
+                            int held);
     if (serial_diff(wr_retired, first_held) > 0) begin
       fail($sformatf(
-           "retire held: o_wr_retired %0d passed the first held write %0d", wr_retired, first_held
-           ));
+           "%s: o_wr_retired %0d passed the first held write %0d", what, wr_retired, first_held));
     end
     if (serial_diff(wr_retired, fence_point) >= 0) begin
       fail($sformatf(
-           "retire held: o_wr_retired %0d would release a fence at %0d with %0d writes queued",
+           "%s: o_wr_retired %0d would release a fence at %0d with %0d writes queued",
+           what,
            wr_retired,
            fence_point,
            held
@@ -2332,11 +2333,15 @@ module tb_sched #(
     end
   endtask
 
-  task automatic test_retire_held();
+  // Later writes past what the queue holds wait in the stimulus queue and are
+  // pushed as the passing writes issue. They move to a new row of the open
+  // bank every 56 columns to keep every queued address distinct.
+  task automatic retire_hold(string what, int passing);
     int          closed_bank;
     int          open_bank;
     int          held;
-    int          passing;
+    int          late;
+    int          limit;
     int unsigned first_held;
     int unsigned fence_point;
     int unsigned pushed;
@@ -2346,7 +2351,8 @@ module tb_sched #(
     closed_bank = NUM_BANKS - 1;
     open_bank   = 0;
     held        = 4;
-    passing     = WQ_DEPTH / 4;
+    late        = (passing > WQ_DEPTH - held) ? passing - (WQ_DEPTH - held) : 0;
+    limit       = 1000 * (1 + passing / WQ_DEPTH);
     first_held  = retire_accepted;
     fence_point = retire_accepted + held;
     pushed      = retire_accepted + held + passing;
@@ -2355,27 +2361,28 @@ module tb_sched #(
     act_block <= act_block | (NUM_BANKS'(1) << closed_bank);
     push_read(open_bank, 20, 0, 2);
     for (int i = 0; i < held; i++) push_write(closed_bank, 30, 2 * i);
-    for (int i = 0; i < passing; i++) push_write(open_bank, 20, 8 + i);
-    while (stim_q.size() != 0 || rd_valid || wr_valid) @(posedge clk);
+    for (int i = 0; i < passing; i++) push_write(open_bank, 20 + i / 56, 8 + i % 56);
+    while (stim_q.size() > late || rd_valid || wr_valid) @(posedge clk);
     wait_cycles(3);
     grant_go = 1'b1;
 
     // later writes issue, the held ones stay queued
     start = cyc;
     issued = 0;
-    while (issued < passing && cyc - start <= 1000) begin
+    while (issued < passing && cyc - start <= limit) begin
       @(posedge clk);
-      check_held(first_held, fence_point, held);
+      check_held(what, first_held, fence_point, held);
       issued = serial_diff(retire_issued, first_held);
     end
     held_queued = 0;
     foreach (unretired[i]) if (unretired[i].bank == closed_bank) held_queued++;
     $display(
-        "retire held: %0d writes issued past %0d held writes, true retired number %0d, o_wr_retired %0d, fence point %0d",
-        issued, held_queued, retire_true, wr_retired, fence_point);
+        "%s: %0d writes issued past %0d held writes, true retired number %0d, o_wr_retired %0d, fence point %0d",
+        what, issued, held_queued, retire_true, wr_retired, fence_point);
     if (issued < passing || held_queued != held || retire_true != first_held) begin
       fail($sformatf(
-           "retire held: %0d of %0d later writes issued with %0d of %0d held writes queued",
+           "%s: %0d of %0d later writes issued with %0d of %0d held writes queued",
+           what,
            issued,
            passing,
            held_queued,
@@ -2384,15 +2391,14 @@ module tb_sched #(
     end
     for (int i = 0; i < 40; i++) begin
       @(posedge clk);
-      check_held(first_held, fence_point, held);
+      check_held(what, first_held, fence_point, held);
     end
 
     act_block <= act_block & ~(NUM_BANKS'(1) << closed_bank);
-    wait_until_done("retire held", 2000);
+    wait_until_done(what, 2000);
     wait_cycles(RETIRE_LAG + 2);
     if (wr_retired != COUNTER_W'(pushed)) begin
-      fail($sformatf("retire held: o_wr_retired %0d with all %0d writes issued", wr_retired, pushed
-           ));
+      fail($sformatf("%s: o_wr_retired %0d with all %0d writes issued", what, wr_retired, pushed));
     end
   endtask
 
@@ -2511,7 +2517,8 @@ module tb_sched #(
       "drain_stream": test_drain_stream(count);
       "drain_repeat": test_drain_repeat(count);
       "stay":         test_stay();
-      "retire_held":  test_retire_held();
+      "retire_held":  retire_hold("retire held", WQ_DEPTH / 4);
+      "retire_long":  retire_hold("retire long", count);
       "r5": begin
         gen_bank_mask = (1 << 0) | (1 << BANKS_PER_GROUP);
         gen_rows      = 2;

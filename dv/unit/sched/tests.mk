@@ -250,6 +250,14 @@ sched_retire_held_ARGS            := +TEST=retire_held
 sched_retire_held_SEED            := 113
 sched_retire_held_RANDSTATE       := evn_sched
 
+TESTS += sched_retire_long
+sched_retire_long_FILES           := dv/unit/sched/sched.f
+sched_retire_long_TOP             := tb_sched
+sched_retire_long_C               :=
+sched_retire_long_ARGS            := +TEST=retire_long +COUNT=320
+sched_retire_long_SEED            := 127
+sched_retire_long_RANDSTATE       := evn_sched
+
 TESTS += sched_cause_rand
 sched_cause_rand_FILES            := dv/unit/sched/cause.f
 sched_cause_rand_TOP              := tb_sched_cause
