@@ -298,11 +298,13 @@ fence was changed to the retired count of section 9.4.
 Case Failing case                                 Severity Fix                                          Covered by
 ==== ============================================ ======== ============================================ ==========================
 F1   Two channels, 13 window bursts queued on     medium   The write queue numbers the bursts it        top_fence_order_2ch_b8,
-     channel 1 when a fenced job is dispatched,            accepts and reports the number of its        sched_retire_held
-     four more pushed after it to open rows.               oldest queued burst. The fence waits for
+     channel 1 when a fenced job is dispatched,            accepts and reports the number of its        sched_retire_held,
+     four more pushed after it to open rows.               oldest queued burst. The fence waits for     sched_retire_long
      The scheduler issues the later ones first,            that number to reach the count of bursts
      the count of issued WRs reaches the                   pushed at dispatch, whatever order the
-     snapshot, and a row of the job is read                writes issue in.
+     snapshot, and a row of the job is read                writes issue in. Each entry keeps the
+                                                           whole number, because any count of later
+                                                           writes can pass a queued one.
      while an earlier burst is still queued.
      Rows differ, so data stays correct, but the
      rule of section 8.2 is broken.
