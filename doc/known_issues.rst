@@ -33,21 +33,21 @@ No. Test or proof                 Reason
 2. Targets and sign-off steps
 =============================
 
-The targets and sign-off steps below are missed or not yet run.
+The targets and sign-off steps below are missed, not yet run, or met with
+little margin.
 
 === ============================= ========================================================================
 No. Item                          Reason
 === ============================= ========================================================================
-4   400 MHz in synthesis          Synthesis misses the clock in the shipped build on paths from the
-                                  refresh manager's offer kind register through the arbiter's grant
-                                  into its timers. Runs on RTL that differs only outside those paths
-                                  have given -146.9 to +57.6 ps there, so the paths have little margin
-                                  and need an RTL change.
-                                  -146.9 ps over 26 endpoints shipped, while the one-channel build
-                                  meets it with 7.4 ps (make synth).
+4   400 MHz in synthesis margin   The shipped build meets the clock in synthesis with little margin on
+                                  paths from the refresh manager's offer kind register through the
+                                  arbiter's grant into its timers. A run on the RTL before the last
+                                  write-queue change, which touches no such path, missed it there by
+                                  146.9 ps over 26 endpoints, so the paths need an RTL change.
+                                  24.3 ps shipped and 157.5 ps at one channel (make synth).
 5   Layout estimate               Synthesis's estimate of wires, clock tree and port buffers misses the
                                   clock in the shipped build.
-                                  By 202 ps shipped, met with 27 ps at one channel (make synth).
+                                  By 194 ps shipped, met with 2 ps at one channel (make synth).
 6   Engine area                   The pooling accumulators and drain buffer hold about 112,000 bits in
                                   flops, each channel's scheduler takes about 220,000 cells, and the
                                   check stage about 180,000.
