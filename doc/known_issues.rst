@@ -63,11 +63,12 @@ No. Item                          Reason
                                   synthesis on the RTL before the slices' last change (make pnr
                                   PNR_BLOCKS=pool). Its netlist gained the job broadcast's ECC bit
                                   since, and it was not laid out again.
-9   CI CPU time                   The gated performance runs and the Verilator builds take most of it.
-                                  11,051 s of CPU (184 minutes, against 180 aimed at) and 1,575 s of
-                                  wall time on eight idle cores (.ci/run). The ECC
-                                  tests, builds, mutants and proof take about 200 s of it. The run on
-                                  two cores was not measured.
+9   CI time                       The last clean-clone run took nearly three times the CPU of the run
+                                  before the fence and register changes. Its cause is not yet found;
+                                  the gated performance runs alone rose from about 1,160 s to 1,550 s
+                                  of CPU each.
+                                  4,324 s wall and 29,506 s CPU (492 minutes, against 180 aimed at) on
+                                  eight idle cores (.ci/run). The run on two cores was not measured.
 === ============================= ========================================================================
 
 3. Limits and weaknesses
