@@ -173,7 +173,8 @@ Offset      Name              Access Fields
 0x0214      REF_LIMITS        RO     7:4 postpone, 11:8 pull-in, 16:12 fallback threshold in
                                      force: postpone 1 to 8, pull-in up to 8 and in per-bank
                                      mode at least 2 - postpone, threshold as written (7.4)
-0x0400+4i   TIMING[i]         RW     15:0 value in tCK, ``timing_e`` order
+0x0400+4i   TIMING[i]         RW     15:0 value in tCK, at most 1,023 except tREFI,
+                                     ``timing_e`` order
 0x0800+8i   INIT[i] word 0    RW     3:0 cmd, 5:4 bg, 7:6 ba, 13:8 col, 31:16 delay in tCK
 0x0804+8i   INIT[i] word 1    RW     16:0 row
 0x0900      INIT_LEN          RW     5:0 entries, 0 to 32
@@ -528,12 +529,13 @@ cycles and a PDX adds 3. The ledger stops in self-refresh but runs in
 power-down, so the D cycles from PDE to PDX in the wait count towards a,
 although they are not part of B.
 
-The bound holds for every value of REF_CTRL and SCHED_AGE. It is finite for
-the timing tables of section 7.4 on which refresh leaves room for other
-commands, because R then grows more slowly than B. The table below gives the
-terms for the reset timing table (tPIECE = 72 tCK, tWRITE = 58 tCK), the
-reset SCHED_AGE of 256 and the reset postpone and pull-in limits of 8, in
-engine cycles for the default build, for a wait with no power state.
+The bound holds for every value of REF_CTRL and SCHED_AGE and for every timing
+table within the limits of section 7.3. It is finite on those tables on which
+refresh leaves room for other commands (section 7.4), because R then grows
+more slowly than B. The table below gives the terms for the reset timing table
+(tPIECE = 72 tCK, tWRITE = 58 tCK), the reset SCHED_AGE of 256 and the reset
+postpone and pull-in limits of 8, in engine cycles for the default build, for
+a wait with no power state.
 
 =================== ======= ======== ======= ======= ======= ==============
 Refresh mode        S       Hold     n       f       R       B
@@ -599,6 +601,9 @@ Index     Name     From, to                                              Reset
 22        tREFI    all-bank refresh interval                             3120
 ========= ======== ===================================================== =======
 
+tRRD is at most 6 tCK and tFAW at most 30 tCK. Every value but tREFI is at most
+1,023 tCK.
+
 An auto-precharge starts at the later of tRTP after the RD (tWR after the WR)
 and tRAS after the bank's ACT, and the bank may be activated tRP after that.
 A command to a bank in refresh, in power-down or in self-refresh, other than
@@ -652,12 +657,12 @@ fallback, and the REFABs would follow each other with no room for an activate.
 
 With these values the channel meets every refresh deadline and every read and
 write issues within the wait bound of section 7.2, for every value of REF_CTRL
-and SCHED_AGE and for every timing table on which refresh leaves room for
-other commands. That condition is tREFab < tREFI in all-bank mode, tREFpb +
-2 * tREFab < tREFI in per-bank mode and tREFpb < tREFI in round-robin mode,
-with the refresh costs of section 7.2, and NUM_BANKS * tpbR2pbR < tREFI in
-both per-bank modes. The reset timing table gives 297, 749 and 155 tCK, and
-1,152 at 16 banks, against 3120.
+and SCHED_AGE and for every timing table within the limits of section 7.3 on
+which refresh leaves room for other commands. That condition is tREFab < tREFI
+in all-bank mode, tREFpb + 2 * tREFab < tREFI in per-bank mode and tREFpb <
+tREFI in round-robin mode, with the refresh costs of section 7.2, and
+NUM_BANKS * tpbR2pbR < tREFI in both per-bank modes. The reset timing table
+gives 297, 749 and 155 tCK, and 1,152 at 16 banks, against 3120.
 
 Round-robin mode is the strict bank-order refresh of a standard device, used
 as the baseline in "Improving DRAM Performance by Parallelizing Refreshes with
@@ -858,22 +863,25 @@ host abort (CTRL.ABORT)                     see 8.4
 
 STATUS.HALTED is the OR of ERROR.DESC_READ and ERROR.CQ_WRITE. Clearing both
 bits resumes fetching at RING_HEAD. Clearing CTRL.ENABLE stops dispatch, and
-descriptors fetched but not yet dispatched are fetched again later.
+descriptors fetched but not yet dispatched are fetched again later. Clearing
+CTRL.ENABLE, a halt or CTRL.ABORT stops new descriptor reads. A descriptor
+read already requested can still be presented behind a read that waits for
+ARREADY, and its data is discarded.
 
 8.4 Host abort
 --------------
 
 CTRL.ABORT ends every dispatched job whose completion record write has not
-started. Fetching stops at once and CTRL.ENABLE is cleared. Rows in flight
-drain through the channels and the reorder buffer and are discarded. Every ended
-job gets its own completion record with status HOST_ABORT, in ring order,
-with FIRST_SKIP, SKIPS and status bit 9 as far as the job had gone,
-with BAGS counting the vectors whose write responses arrived before the
-abort. A vector write in progress when the abort arrives is completed but not
-counted, so memory beyond BAGS vectors may hold that vector. RING_HEAD then
-names the first entry that was not dispatched, and fetching resumes there when
-the host sets CTRL.ENABLE again. STATUS.ABORTING is set until the last record
-of an ended job has its response.
+started. New descriptor reads stop at once, as section 8.3 states, and
+CTRL.ENABLE is cleared. Rows in flight drain through the channels and the
+reorder buffer and are discarded. Every ended job gets its own completion
+record with status HOST_ABORT, in ring order, with FIRST_SKIP, SKIPS and
+status bit 9 as far as the job had gone, with BAGS counting the vectors whose
+write responses arrived before the abort. A vector write in progress when the
+abort arrives is completed but not counted, so memory beyond BAGS vectors may
+hold that vector. RING_HEAD then names the first entry that was not
+dispatched, and fetching resumes there when the host sets CTRL.ENABLE again.
+STATUS.ABORTING is set until the last record of an ended job has its response.
 
 8.5 Reset
 ---------
