@@ -63,12 +63,10 @@ No. Item                          Reason
                                   synthesis on the RTL before the slices' last change (make pnr
                                   PNR_BLOCKS=pool). Its netlist gained the job broadcast's ECC bit
                                   since, and it was not laid out again.
-9   CI time                       The last clean-clone run took nearly three times the CPU of the run
-                                  before the fence and register changes. Its cause is not yet found;
-                                  the gated performance runs alone rose from about 1,160 s to 1,550 s
-                                  of CPU each.
-                                  4,324 s wall and 29,506 s CPU (492 minutes, against 180 aimed at) on
-                                  eight idle cores (.ci/run). The run on two cores was not measured.
+9   CI time                       The clean-clone run misses the specification's half hour and the 180
+                                  CPU minutes aimed at: 1,911 s wall and 13,305 s CPU (222 minutes) on
+                                  eight idle cores (.ci/run). The gated performance runs take about
+                                  600 to 700 s of CPU each. The run on two cores was not measured.
 === ============================= ========================================================================
 
 3. Limits and weaknesses
