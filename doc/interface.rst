@@ -601,8 +601,7 @@ Index     Name     From, to                                              Reset
 22        tREFI    all-bank refresh interval                             3120
 ========= ======== ===================================================== =======
 
-tRRD is at most 6 tCK and tFAW at most 30 tCK. Every value but tREFI is at most
-1,023 tCK.
+tRRD is at most 6 tCK and tFAW at most 30 tCK.
 
 An auto-precharge starts at the later of tRTP after the RD (tWR after the WR)
 and tRAS after the bank's ACT, and the bank may be activated tRP after that.
