@@ -601,7 +601,7 @@ Index     Name     From, to                                              Reset
 22        tREFI    all-bank refresh interval                             3120
 ========= ======== ===================================================== =======
 
-tRRD is at most 6 tCK and tFAW at most 30 tCK.
+tRRD is at most 6 tCK, tFAW at most 30 tCK and tREFI at least 1,024 tCK.
 
 An auto-precharge starts at the later of tRTP after the RD (tWR after the WR)
 and tRAS after the bank's ACT, and the bank may be activated tRP after that.
@@ -657,11 +657,11 @@ fallback, and the REFABs would follow each other with no room for an activate.
 With these values the channel meets every refresh deadline and every read and
 write issues within the wait bound of section 7.2, for every value of REF_CTRL
 and SCHED_AGE and for every timing table within the limits of section 7.3 on
-which refresh leaves room for other commands. That condition is tREFab < tREFI
-in all-bank mode, tREFpb + 2 * tREFab < tREFI in per-bank mode and tREFpb <
-tREFI in round-robin mode, with the refresh costs of section 7.2, and
-NUM_BANKS * tpbR2pbR < tREFI in both per-bank modes. The reset timing table
-gives 297, 749 and 155 tCK, and 1,152 at 16 banks, against 3120.
+which refresh leaves room for other commands. That condition is tREFab <
+tREFI / 2 in all-bank mode, tREFpb + 2 * tREFab < tREFI / 2 in per-bank mode
+and tREFpb < tREFI / 2 in round-robin mode, with the refresh costs of section
+7.2, and NUM_BANKS * tpbR2pbR < tREFI / 2 in both per-bank modes. The reset
+timing table gives 297, 749 and 155 tCK, and 1,152 at 16 banks, against 1,560.
 
 Round-robin mode is the strict bank-order refresh of a standard device, used
 as the baseline in "Improving DRAM Performance by Parallelizing Refreshes with
