@@ -47,10 +47,10 @@ module evn_pool_acc
 
   always_comb begin
     for (int p = 0; p < PIPES; p++) begin
-      lane_prep[p].multiple = i_prep[p].multiple;
-      lane_prep[p].segment  = i_prep[p].segment;
-      lane_prep[p].a_inf    = i_prep[p].a_inf;
-      lane_prep[p].a_neg    = i_prep[p].a_neg;
+      lane_prep[p].unit    = i_prep[p].unit;
+      lane_prep[p].segment = i_prep[p].segment;
+      lane_prep[p].a_inf   = i_prep[p].a_inf;
+      lane_prep[p].a_neg   = i_prep[p].a_neg;
     end
   end
 

@@ -47,7 +47,7 @@ module evn_pool_acc_slice
   // Input stage
   // ==========================================================================
   // Every input is registered here, the row constants and the drain controls
-  // included. Each slice thus keeps its own copy of the multiples, and the
+  // included. Each slice thus keeps its own copy of the row constants, and the
   // nets from the stage's ports end at one flop per slice instead of at every
   // lane's select.
   control_t                                             ctrl_in_r;
@@ -76,6 +76,47 @@ module evn_pool_acc_slice
     q_r              <= i_q;
     prep_r           <= i_prep;
     drain_beat_r     <= i_drain_beat;
+  end
+
+  // ==========================================================================
+  // Multiples of the unit
+  // ==========================================================================
+  // The sixteen windows a nibble selects are formed here from the unit, the
+  // window of nibble value 1, modulo 2^WINDOW_W. The unit is the exact product
+  // a aligned by a shift, and the multiples of a fit in MULT_W bits, so each
+  // multiple equals the aligned exact multiple. The even ones are shifts of
+  // the odd ones.
+  logic [PIPES-1:0][MULTIPLES-1:0][WINDOW_W-1:0] multiple;
+
+  always_comb begin
+    for (int p = 0; p < PIPES; p++) begin
+      logic [WINDOW_W-1:0] a1;
+      logic [WINDOW_W-1:0] a3;
+      logic [WINDOW_W-1:0] a5;
+      logic [WINDOW_W-1:0] a7;
+      logic [WINDOW_W-1:0] a9;
+      a1 = prep_r[p].unit;
+      a3 = a1 + (a1 << 1);
+      a5 = a1 + (a1 << 2);
+      a7 = (a1 << 3) - a1;
+      a9 = (a1 << 3) + a1;
+      multiple[p][0] = '0;
+      multiple[p][1] = a1;
+      multiple[p][2] = a1 << 1;
+      multiple[p][3] = a3;
+      multiple[p][4] = a1 << 2;
+      multiple[p][5] = a5;
+      multiple[p][6] = a3 << 1;
+      multiple[p][7] = a7;
+      multiple[p][8] = a1 << 3;
+      multiple[p][9] = a9;
+      multiple[p][10] = a5 << 1;
+      multiple[p][11] = (a1 << 3) + (a1 << 1) + a1;
+      multiple[p][12] = a3 << 2;
+      multiple[p][13] = (a1 << 3) + (a1 << 2) + a1;
+      multiple[p][14] = a7 << 1;
+      multiple[p][15] = (a1 << 4) - a1;
+    end
   end
 
   // ==========================================================================
@@ -108,7 +149,7 @@ module evn_pool_acc_slice
   always_ff @(posedge i_clk) begin
     for (int p = 0; p < PIPES; p++) begin
       for (int i = 0; i < LANES; i++) begin
-        window_r[p][i]  <= present_r[p] ? prep_r[p].multiple[q_r[p][i]] : '0;
+        window_r[p][i]  <= present_r[p] ? multiple[p][q_r[p][i]] : '0;
         segment_r[p][i] <= prep_r[p].segment;
       end
     end

@@ -1,5 +1,5 @@
 // ============================================================================
-// evn_pool_prep.sv : row constants and aligned multiples of a
+// evn_pool_prep.sv : row constants and the aligned unit of a
 // ============================================================================
 
 module evn_pool_prep
@@ -80,14 +80,9 @@ module evn_pool_prep
   end
 
   // ==========================================================================
-  // Stage 2: odd multiples, alignment split and bias term
+  // Stage 2: signed product, alignment split and bias term
   // ==========================================================================
-  logic signed [MULT_W-1:0] a1_s3_r;
-  logic signed [MULT_W-1:0] a3_s3_r;
-  logic signed [MULT_W-1:0] a5_s3_r;
-  logic signed [MULT_W-1:0] a7_s3_r;
-  logic signed [MULT_W-1:0] a9_s3_r;
-  logic signed [MULT_W-1:0] a15_s3_r;
+  logic signed [MULT_W-1:0] a_s3_r;
   logic        [       4:0] offset_s3_r;
   logic        [       1:0] segment_s3_r;
   logic                     a_inf_s3_r;
@@ -105,12 +100,7 @@ module evn_pool_prep
     if (!a_s2_r.infinite && !a_s2_r.nan) begin
       a = a_s2_r.neg ? -MULT_W'(a_s2_r.prod) : MULT_W'(a_s2_r.prod);
     end
-    a1_s3_r  <= a;
-    a3_s3_r  <= a + (a <<< 1);
-    a5_s3_r  <= a + (a <<< 2);
-    a7_s3_r  <= (a <<< 3) - a;
-    a9_s3_r  <= (a <<< 3) + a;
-    a15_s3_r <= (a <<< 4) - a;
+    a_s3_r <= a;
 
     if (a_s2_r.shift >= SHIFT_W'(2 * SEG_W)) begin
       segment_s3_r <= 2'd2;
@@ -136,29 +126,13 @@ module evn_pool_prep
   end
 
   // ==========================================================================
-  // Stage 3: all sixteen multiples, aligned within two segments
+  // Stage 3: the unit, a aligned within two segments
   // ==========================================================================
+  // Only the unit leaves this stage. Every accumulator slice forms the
+  // sixteen multiples from it, so the row constants that fan out to the
+  // slices carry one window per pipe instead of sixteen.
   always_ff @(posedge i_clk) begin
-    logic signed [MULTIPLES-1:0][MULT_W-1:0] m;
-    m[0]  = '0;
-    m[1]  = a1_s3_r;
-    m[2]  = a1_s3_r <<< 1;
-    m[3]  = a3_s3_r;
-    m[4]  = a1_s3_r <<< 2;
-    m[5]  = a5_s3_r;
-    m[6]  = a3_s3_r <<< 1;
-    m[7]  = a7_s3_r;
-    m[8]  = a1_s3_r <<< 3;
-    m[9]  = a9_s3_r;
-    m[10] = a5_s3_r <<< 1;
-    m[11] = a9_s3_r + (a1_s3_r <<< 1);
-    m[12] = a3_s3_r <<< 2;
-    m[13] = a9_s3_r + (a1_s3_r <<< 2);
-    m[14] = a7_s3_r <<< 1;
-    m[15] = a15_s3_r;
-    for (int q = 0; q < MULTIPLES; q++) begin
-      o_prep.multiple[q] <= WINDOW_W'($signed(m[q])) << offset_s3_r;
-    end
+    o_prep.unit      <= WINDOW_W'(a_s3_r) << offset_s3_r;
     o_prep.segment   <= segment_s3_r;
     o_prep.a_inf     <= a_inf_s3_r;
     o_prep.a_neg     <= a_neg_s3_r;
