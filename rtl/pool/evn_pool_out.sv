@@ -153,9 +153,24 @@ module evn_pool_out
   // ==========================================================================
   // Output FIFO
   // ==========================================================================
-  vec_beat_t out_beat;
-  logic      out_empty;
-  logic      out_full;
+  // The head is held in its own register, so that o_vec and o_vec_valid leave
+  // this stage from flops. A parent that places the stage whole reaches its
+  // clock pin late in its tree, and the read select of the FIFO left too
+  // little of the output budget after it. A beat pushed while the rest of the
+  // FIFO is empty and the head is free or popped goes straight to the head,
+  // so the queue keeps the timing of a plain FIFO of OUT_DEPTH entries.
+  vec_beat_t                 out_beat;
+  logic                      out_full;
+  logic                      out_push;
+  logic                      head_valid_r;
+  vec_beat_t                 head_r;
+  logic                      head_free;
+  logic                      rest_push;
+  logic                      rest_pop;
+  vec_beat_t                 rest_head;
+  logic                      rest_empty;
+  logic                      rest_full;
+  logic      [OUT_CNT_W-1:0] rest_count;
 
   always_comb begin
     out_beat.job_end = stage_meta_r[STAGES-1].job_end;
@@ -165,22 +180,44 @@ module evn_pool_out
     out_beat.data    = stage_meta_r[STAGES-1].job_end ? '0 : half;
   end
 
+  assign out_push  = stage_valid_r[STAGES-1];
+  assign head_free = !head_valid_r || i_vec_ready;
+  assign rest_pop  = head_free && !rest_empty;
+  assign rest_push = out_push && !(head_free && rest_empty);
+
   evn_fifo #(
       .WIDTH($bits(vec_beat_t)),
-      .DEPTH(OUT_DEPTH)
+      .DEPTH(OUT_DEPTH - 1)
   ) u_out (
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
-      .i_push     (stage_valid_r[STAGES-1]),
+      .i_push     (rest_push),
       .i_push_data(out_beat),
-      .o_full     (out_full),
-      .i_pop      (o_vec_valid && i_vec_ready),
-      .o_pop_data (o_vec),
-      .o_empty    (out_empty),
-      .o_count    (out_count)
+      .o_full     (rest_full),
+      .i_pop      (rest_pop),
+      .o_pop_data (rest_head),
+      .o_empty    (rest_empty),
+      .o_count    (rest_count)
   );
 
-  assign o_vec_valid = !out_empty;
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      head_valid_r <= 1'b0;
+    end else if (head_free) begin
+      head_valid_r <= !rest_empty || out_push;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (head_free) begin
+      head_r <= rest_empty ? out_beat : rest_head;
+    end
+  end
+
+  assign out_count   = OUT_CNT_W'(head_valid_r) + rest_count;
+  assign out_full    = (out_count == OUT_CNT_W'(OUT_DEPTH));
+  assign o_vec_valid = head_valid_r;
+  assign o_vec       = head_r;
 
   // ==========================================================================
   // Assertions
@@ -191,6 +228,8 @@ module evn_pool_out
   a_out_overflow :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     stage_valid_r[STAGES-1] |-> !out_full || i_vec_ready);
+  a_rest_overflow :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) rest_push |-> !rest_full || rest_pop);
   a_vec_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_vec_valid && !i_vec_ready |=> o_vec_valid && $stable(
