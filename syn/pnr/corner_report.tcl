@@ -1,5 +1,5 @@
 # ============================================================================
-# corner_report.tcl : routed timing by corner and routing completeness
+# corner_report.tcl : routed timing, constraints and routing completeness
 # ============================================================================
 # Runs after the final report, with the extracted parasitics loaded. Every
 # section opens with a line "section NAME" so that a missing one is seen.
@@ -37,6 +37,26 @@ foreach corner $::env(CORNERS) {
     corner_section "$check $corner paths"
     report_checks -path_delay $delay -scenes $corner -format full \
       -group_path_count 3 -digits 2 -no_line_splits >> $::corner_report_file
+  }
+}
+
+# ============================================================================
+# Clocks and unconstrained endpoints
+# ============================================================================
+# The clocks as the layout times them, for comparison with the SDC. The
+# result of check_setup is 1 when it finds no unconstrained endpoint. The
+# endpoints without a setup or a hold check are then listed by corner.
+corner_section "clocks"
+report_clock_properties >> $::corner_report_file
+corner_section "unconstrained"
+set constrained [check_setup -verbose -unconstrained_endpoints >> $::corner_report_file]
+corner_line "check_setup_clean $constrained"
+foreach corner $::env(CORNERS) {
+  foreach {check delay} {setup max hold min} {
+    corner_section "unconstrained $check $corner"
+    report_checks -unconstrained -path_group unconstrained -path_delay $delay \
+      -scenes $corner -format end -group_path_count 1000000 -endpoint_path_count 1 \
+      -digits 2 -no_line_splits >> $::corner_report_file
   }
 }
 
