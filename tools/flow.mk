@@ -124,5 +124,6 @@ block_equiv_cmd = SYNTH_LIBS='$(SYNTH_LIBS)' EQCHECK_RESET='$(6)' EQCHECK_X='$(7
                   EQCHECK_HINTS='$(strip $(10))' \
                   tools/block_eqcheck.sh $(1) $(2) $(3) $(4) $(5)
 
-# $(call pnr_report_cmd,NAME=FOLDER..,OUTPUT)
-pnr_report_cmd = python3 tools/pnr_report.py $(1) --output $(2)
+# $(call pnr_report_cmd,NAME=FOLDER..,OUTPUT): the clocks of every block are
+# held against those of SYNTH_SDC
+pnr_report_cmd = python3 tools/pnr_report.py $(1) --sdc $(SYNTH_SDC) --output $(2)

@@ -5,8 +5,9 @@
 """Read the layout reports of one or more blocks and print one line each.
 
 A block passes when every net is routed, the router reports no DRC
-violation, no setup or hold slack is negative at either corner and eqcheck
-proved the routed netlist equal to the RTL (exit 0). A
+violation, no setup or hold slack is negative at either corner, the clocks
+are those of the SDC with their periods, no endpoint is unconstrained and
+eqcheck proved the routed netlist equal to the RTL (exit 0). A
 missing report or section, or a line that does not parse, fails the block.
 The script exits with status 1 when any block fails.
 """
@@ -40,6 +41,15 @@ RE_PATH_ROW = re.compile(r"^ *(-?[0-9.]+)? +(-?[0-9.]+) [v^ ] \S.*$")
 RE_PATH_SLACK = re.compile(r"^ +(-?[0-9.]+) +slack \((VIOLATED|MET)\)$")
 RE_UNROUTED_NET = re.compile(r"^unrouted net (\S+)$")
 RE_ROUTING = re.compile(r"^(signal_nets|unrouted_nets|design_is_routed) ([0-9]+)$")
+RE_CLOCK_HEADER = re.compile(r"^Clock +Period +Waveform$")
+RE_CLOCK_ROW = re.compile(r"^(\S+) +(-?[0-9.]+) +(-?[0-9.]+) +(-?[0-9.]+)$")
+RE_UNCONSTRAINED_COUNT = re.compile(r"^Warning: There (?:is|are) ([0-9]+) "
+                                    r"unconstrained endpoints?\.$")
+RE_UNCONSTRAINED_PIN = re.compile(r"^  (\S+)$")
+RE_CHECK_SETUP = re.compile(r"^check_setup_clean ([01])$")
+RE_UNCONSTRAINED_ROW = re.compile(r"^(\S+) \(([^)]+)\) +INF +(-?[0-9.]+) +INF \(MET\)$")
+RE_SDC_SET = re.compile(r"^\s*set\s+(\w+)\s+(-?[0-9.]+)\s*$")
+RE_SDC_CLOCK = re.compile(r"^\s*create_clock\s+(.*)$")
 RE_ELAPSED = re.compile(r"^elapsed_s ([0-9]+)$")
 RE_RESULT = re.compile(r"^(cells|registers|area) ([0-9.]+)$")
 RE_EQ_EXIT = re.compile(r"^eqcheck_exit ([0-9]+|none)\b.*$")
@@ -117,6 +127,99 @@ def parse_path_section(name, lines):
     return paths
 
 
+# ============================================================================
+# Clocks and unconstrained endpoints
+# ============================================================================
+def read_sdc_clocks(path):
+    """Clocks that the SDC creates: {name: period}."""
+    values = {}
+    clocks = {}
+    for line in read_lines(path):
+        match = RE_SDC_SET.match(line)
+        if match:
+            values[match.group(1)] = float(match.group(2))
+            continue
+        match = RE_SDC_CLOCK.match(line)
+        if not match:
+            continue
+        words = match.group(1).split()
+        if (line.rstrip().endswith("\\") or "-name" not in words[:-1]
+                or "-period" not in words[:-1]):
+            raise ReportError(f"{path}: create_clock without -name and -period on one line")
+        name = words[words.index("-name") + 1]
+        period = words[words.index("-period") + 1]
+        if period.startswith("$"):
+            if period[1:] not in values:
+                raise ReportError(f"{path}: no numeric set of {period[1:]} before create_clock")
+            clocks[name] = values[period[1:]]
+        else:
+            clocks[name] = float(period)
+    if not clocks:
+        raise ReportError(f"{path}: no create_clock")
+    return clocks
+
+
+def parse_clock_section(name, lines):
+    """Clocks of report_clock_properties: {name: period}."""
+    clocks = {}
+    for line in lines:
+        if (not line.strip() or RE_CLOCK_HEADER.match(line) or RE_RULE.match(line)
+                or is_tool_banner(line)):
+            continue
+        match = RE_CLOCK_ROW.match(line)
+        if not match or match.group(1) in clocks:
+            raise ReportError(f"section {name}: unparsed line: {line!r}")
+        clocks[match.group(1)] = float(match.group(2))
+    if not clocks:
+        raise ReportError(f"section {name}: no clock")
+    return clocks
+
+
+def parse_check_setup(name, lines):
+    """Count of the endpoints that check_setup finds unconstrained."""
+    count = None
+    pins = 0
+    clean = None
+    for line in lines:
+        if not line.strip() or is_tool_banner(line):
+            continue
+        match = RE_UNCONSTRAINED_COUNT.match(line)
+        if match and count is None:
+            count = int(match.group(1))
+            continue
+        match = RE_CHECK_SETUP.match(line)
+        if match and clean is None:
+            clean = match.group(1) == "1"
+            continue
+        if count is not None and clean is None and RE_UNCONSTRAINED_PIN.match(line):
+            pins += 1
+            continue
+        raise ReportError(f"section {name}: unparsed line: {line!r}")
+    if clean is None:
+        raise ReportError(f"section {name}: no check_setup_clean line")
+    if count is None and not clean:
+        raise ReportError(f"section {name}: check_setup failed without a count")
+    if count is not None and (clean or pins != count):
+        raise ReportError(f"section {name}: {count} unconstrained endpoints, "
+                          f"{pins} listed, check_setup_clean {int(clean)}")
+    return count or 0
+
+
+def parse_unconstrained_section(name, lines):
+    """Endpoints of the unconstrained path group."""
+    endpoints = []
+    for line in lines:
+        if (not line.strip() or RE_GROUP.match(line) or RE_END_HEADER.match(line)
+                or RE_RULE.match(line) or RE_NO_PATHS.match(line)
+                or is_tool_banner(line)):
+            continue
+        match = RE_UNCONSTRAINED_ROW.match(line)
+        if not match:
+            raise ReportError(f"section {name}: unparsed line: {line!r}")
+        endpoints.append(match.group(1))
+    return endpoints
+
+
 def read_corner_checks(path):
     sections = {}
     current = None
@@ -161,6 +264,19 @@ def read_corner_checks(path):
                 "paths": [p for p in paths if p[2] < 0][:PATH_COUNT],
             }
 
+    for name in ["clocks", "unconstrained"] + [f"unconstrained {check} {corner}"
+                                               for corner in CORNERS for check in CHECKS]:
+        if name not in sections:
+            raise ReportError(f"{path}: missing section {name}")
+    constraints = {
+        "clocks": parse_clock_section("clocks", sections["clocks"]),
+        "check_setup": parse_check_setup("unconstrained", sections["unconstrained"]),
+    }
+    for corner in CORNERS:
+        for check in CHECKS:
+            name = f"unconstrained {check} {corner}"
+            constraints[(check, corner)] = len(parse_unconstrained_section(name, sections[name]))
+
     routing = {}
     unrouted_names = []
     if "routing" not in sections:
@@ -179,7 +295,7 @@ def read_corner_checks(path):
     for key in ("signal_nets", "unrouted_nets", "design_is_routed"):
         if key not in routing:
             raise ReportError(f"{path}: section routing has no {key}")
-    return timing, routing
+    return timing, constraints, routing
 
 
 # ============================================================================
@@ -218,7 +334,7 @@ def block_folders(folder):
     return top, reports[0], logs
 
 
-def summarize(name, folder):
+def summarize(name, folder, sdc_clocks):
     failures = []
     top, reports, logs = block_folders(folder)
 
@@ -248,7 +364,8 @@ def summarize(name, folder):
         if key not in metrics:
             raise ReportError(f"{metrics_path}: no {key}")
 
-    timing, routing = read_corner_checks(os.path.join(reports, "6_corner_checks.rpt"))
+    timing, constraints, routing = read_corner_checks(os.path.join(reports,
+                                                                   "6_corner_checks.rpt"))
 
     # The router's count and its report must agree
     drc = count_drc(os.path.join(reports, "5_route_drc.rpt"))
@@ -296,6 +413,17 @@ def summarize(name, folder):
     for (check, corner), values in timing.items():
         if values["wns"] < 0:
             failures.append(f"{check} {corner}")
+    # Periods as the report prints them, to two decimals
+    clocks = constraints["clocks"]
+    clock_faults = [clock for clock in sorted(set(clocks) | set(sdc_clocks))
+                    if clock not in clocks or clock not in sdc_clocks
+                    or f"{clocks[clock]:.2f}" != f"{sdc_clocks[clock]:.2f}"]
+    if clock_faults:
+        failures.append("clock")
+    unconstrained = [constraints["check_setup"]] + [constraints[(check, corner)]
+                                                    for corner in CORNERS for check in CHECKS]
+    if any(unconstrained):
+        failures.append("unconstrained")
     if drc:
         failures.append("drc")
     if routing["unrouted_nets"] or routing["design_is_routed"] != 1:
@@ -314,6 +442,11 @@ def summarize(name, folder):
         hold = timing[("hold", corner)]
         fields.append(f"{corner} setup {setup['wns']:.1f}/{setup['tns']:.1f}"
                       f" hold {hold['wns']:.1f}/{hold['tns']:.1f}")
+    fields.append("clock " + " ".join(f"{clock} {period:.2f}ps"
+                                      for clock, period in sorted(clocks.items())))
+    fields.append(f"unconstrained {constraints['check_setup']}"
+                  + "".join(f" {corner} {constraints[('setup', corner)]}"
+                            f"/{constraints[('hold', corner)]}" for corner in CORNERS))
     fields += [f"drc {drc}", f"unrouted {routing['unrouted_nets']}",
                f"equivalence exit {eq_exit}"
                + (f" after reset {eq_reset}" if eq_reset else "")
@@ -326,6 +459,10 @@ def summarize(name, folder):
     line = "  ".join(fields) + "  " + verdict
 
     details = []
+    for clock in clock_faults:
+        layout = f"{clocks[clock]:.2f}ps" if clock in clocks else "none"
+        sdc = f"{sdc_clocks[clock]:.2f}ps" if clock in sdc_clocks else "none"
+        details.append(f"    {name} clock {clock} period {layout}, in the SDC {sdc}")
     for (check, corner), values in timing.items():
         for start, end, slack in values["paths"]:
             details.append(f"    {name} {check} {corner} slack {slack:.1f} "
@@ -339,19 +476,29 @@ def summarize(name, folder):
 def main():
     parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
     parser.add_argument("blocks", nargs="+", help="NAME=FOLDER for each block")
+    parser.add_argument("--sdc", required=True, help="SDC whose clocks every block must have")
     parser.add_argument("--output", required=True, help="summary file to write")
     args = parser.parse_args()
 
     lines = []
     passed = True
+    try:
+        sdc_clocks = read_sdc_clocks(args.sdc)
+    except (ReportError, OSError, ValueError) as error:
+        lines.append(f"sdc  FAIL report: {error}")
+        sdc_clocks = None
+        passed = False
     for block in args.blocks:
         if "=" not in block:
             parser.error(f"expected NAME=FOLDER, got {block}")
         name, folder = block.split("=", 1)
-        try:
-            line, details, ok = summarize(name, folder)
-        except (ReportError, OSError, ValueError, KeyError) as error:
-            line, details, ok = f"{name}  FAIL report: {error}", [], False
+        if sdc_clocks is None:
+            line, details, ok = f"{name}  FAIL report: no clocks from the SDC", [], False
+        else:
+            try:
+                line, details, ok = summarize(name, folder, sdc_clocks)
+            except (ReportError, OSError, ValueError, KeyError) as error:
+                line, details, ok = f"{name}  FAIL report: {error}", [], False
         lines.append(line)
         lines += details
         passed = passed and ok
