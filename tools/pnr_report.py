@@ -5,10 +5,11 @@
 """Read the layout reports of one or more blocks and print one line each.
 
 A block passes when every net is routed, the router reports no DRC
-violation, no setup or hold slack is negative at either corner, the clocks
-are those of the SDC with their periods, no endpoint is unconstrained and
-eqcheck proved the routed netlist equal to the RTL (exit 0). A
-missing report or section, or a line that does not parse, fails the block.
+violation, no setup or hold slack is negative or marked VIOLATED at either
+corner, the clocks are those of the SDC with their periods, no endpoint is
+unconstrained and eqcheck proved the routed netlist equal to the RTL (exit
+0). A missing report or section, or a line that does not parse, fails the
+block.
 The script exits with status 1 when any block fails.
 """
 
@@ -83,7 +84,7 @@ def is_tool_banner(line):
 # Corner checks
 # ============================================================================
 def parse_end_section(name, lines):
-    """Endpoint rows of a -format end report: list of (endpoint, slack)."""
+    """Endpoint rows of a -format end report: list of (endpoint, slack, violated)."""
     rows = []
     for line in lines:
         if (not line.strip() or RE_GROUP.match(line) or RE_END_HEADER.match(line)
@@ -93,12 +94,12 @@ def parse_end_section(name, lines):
         match = RE_END_ROW.match(line)
         if not match:
             raise ReportError(f"section {name}: unparsed line: {line!r}")
-        rows.append((match.group(1), float(match.group(5))))
+        rows.append((match.group(1), float(match.group(5)), match.group(6) == "VIOLATED"))
     return rows
 
 
 def parse_path_section(name, lines):
-    """Full paths: list of (startpoint, endpoint, slack)."""
+    """Full paths: list of (startpoint, endpoint, slack, violated)."""
     paths = []
     start = end = None
     for line in lines:
@@ -118,7 +119,7 @@ def parse_path_section(name, lines):
         if match:
             if start is None or end is None:
                 raise ReportError(f"section {name}: slack without start or end point")
-            paths.append((start, end, float(match.group(1))))
+            paths.append((start, end, float(match.group(1)), match.group(2) == "VIOLATED"))
             start = end = None
             continue
         if RE_PATH_ROW.match(line):
@@ -252,16 +253,22 @@ def read_corner_checks(path):
             paths = parse_path_section(names[2], sections[names[2]])
             if not worst:
                 raise ReportError(f"{path}: section {names[0]} has no endpoint")
-            wns = min(slack for _, slack in worst)
-            tns = sum(slack for _, slack in failing)
+            wns = min(slack for _, slack, _ in worst)
+            tns = sum(slack for _, slack, _ in failing)
             if wns < 0 and not failing:
                 raise ReportError(f"{path}: {check} {corner} worst slack is negative "
                                   f"but no endpoint is listed as failing")
+
+            # Slack is printed to two decimals, so a miss under 0.005 ps shows
+            # as -0.00 and only its tag tells
+            violated = ({end for end, _, tagged in worst + failing if tagged}
+                        | {end for _, end, _, tagged in paths if tagged})
             timing[(check, corner)] = {
                 "wns": wns,
                 "tns": tns,
                 "failing": len(failing),
-                "paths": [p for p in paths if p[2] < 0][:PATH_COUNT],
+                "violated": len(violated),
+                "paths": [p for p in paths if p[2] < 0 or p[3]][:PATH_COUNT],
             }
 
     for name in ["clocks", "unconstrained"] + [f"unconstrained {check} {corner}"
@@ -411,7 +418,7 @@ def summarize(name, folder, sdc_clocks):
         failures.append("equivalence")
 
     for (check, corner), values in timing.items():
-        if values["wns"] < 0:
+        if values["wns"] < 0 or values["violated"]:
             failures.append(f"{check} {corner}")
     # Periods as the report prints them, to two decimals
     clocks = constraints["clocks"]
@@ -464,9 +471,9 @@ def summarize(name, folder, sdc_clocks):
         sdc = f"{sdc_clocks[clock]:.2f}ps" if clock in sdc_clocks else "none"
         details.append(f"    {name} clock {clock} period {layout}, in the SDC {sdc}")
     for (check, corner), values in timing.items():
-        for start, end, slack in values["paths"]:
-            details.append(f"    {name} {check} {corner} slack {slack:.1f} "
-                           f"from {start} to {end}")
+        for start, end, slack, tagged in values["paths"]:
+            details.append(f"    {name} {check} {corner} slack {slack:.1f}"
+                           f"{' (VIOLATED)' if tagged else ''} from {start} to {end}")
     return line, details, not failures
 
 
