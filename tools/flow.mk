@@ -105,12 +105,16 @@ synth_units_report_cmd = python3 tools/synth_units_report.py $(1) --output $(2)
 PNR_EXE   ?= $(shell command -v laypnr)
 PNR_CORES ?= 3
 
+# The router's own check of the routed wiring, run before the final report
+PNR_WIRING_HOOK := tools/pnr_wiring.tcl
+
 # $(call pnr_flow_cmd,WORK_HOME,CONFIG,TOP,NETLIST,UTILIZATION[,TARGET])
 pnr_flow_cmd = $(MAKE) -f $(FLOW_HOME)/Makefile \
                  DESIGN_CONFIG=$(abspath $(2)) WORK_HOME=$(abspath $(1)) \
                  DESIGN_NAME=$(3) BLOCK_NETLIST=$(abspath $(4)) \
                  BLOCK_UTILIZATION=$(5) \
-                 OPENROAD_EXE=$(PNR_EXE) NUM_CORES=$(PNR_CORES) $(or $(6),finish)
+                 OPENROAD_EXE=$(PNR_EXE) NUM_CORES=$(PNR_CORES) \
+                 PRE_FINAL_REPORT_TCL=$(abspath $(PNR_WIRING_HOOK)) $(or $(6),finish)
 
 # $(call block_equiv_cmd,OUT_DIR,NETLIST,FILELIST,TOP,PARAMS[,RESET[,X[,BOXES[,UNSET[,HINTS]]]]]):
 # RESET names an active-low reset, and the designs are compared after it.

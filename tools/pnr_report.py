@@ -4,12 +4,12 @@
 # ============================================================================
 """Read the layout reports of one or more blocks and print one line each.
 
-A block passes when every net is routed, the router reports no DRC
-violation, no setup or hold slack is negative or marked VIOLATED at either
-corner, the clocks are those of the SDC with their periods, no endpoint is
-unconstrained and eqcheck proved the routed netlist equal to the RTL (exit
-0). A missing report or section, or a line that does not parse, fails the
-block.
+A block passes when every net is routed, check_wiring finds no fault in
+the wiring, the router reports no DRC violation, no setup or hold slack is
+negative or marked VIOLATED at either corner, the clocks are those of the
+SDC with their periods, no endpoint is unconstrained and eqcheck proved the
+routed netlist equal to the RTL (exit 0). A missing report or section, or a
+line that does not parse, fails the block.
 The script exits with status 1 when any block fails.
 """
 
@@ -51,6 +51,7 @@ RE_CHECK_SETUP = re.compile(r"^check_setup_clean ([01])$")
 RE_UNCONSTRAINED_ROW = re.compile(r"^(\S+) \(([^)]+)\) +INF +(-?[0-9.]+) +INF \(MET\)$")
 RE_SDC_SET = re.compile(r"^\s*set\s+(\w+)\s+(-?[0-9.]+)\s*$")
 RE_SDC_CLOCK = re.compile(r"^\s*create_clock\s+(.*)$")
+RE_WIRING = re.compile(r"^wiring_faults ([0-9]+)$")
 RE_ELAPSED = re.compile(r"^elapsed_s ([0-9]+)$")
 RE_RESULT = re.compile(r"^(cells|registers|area) ([0-9.]+)$")
 RE_EQ_EXIT = re.compile(r"^eqcheck_exit ([0-9]+|none)\b.*$")
@@ -319,6 +320,22 @@ def count_drc(path):
 
 
 # ============================================================================
+# Wiring check
+# ============================================================================
+def read_wiring(path):
+    faults = None
+    for line in read_lines(path):
+        match = RE_WIRING.match(line)
+        if match and faults is None:
+            faults = int(match.group(1))
+        elif line.strip() and not is_tool_banner(line):
+            raise ReportError(f"{path}: unparsed line: {line!r}")
+    if faults is None:
+        raise ReportError(f"{path}: no wiring_faults line")
+    return faults
+
+
+# ============================================================================
 # Block summary
 # ============================================================================
 def read_key_values(path, pattern):
@@ -373,6 +390,8 @@ def summarize(name, folder, sdc_clocks):
 
     timing, constraints, routing = read_corner_checks(os.path.join(reports,
                                                                    "6_corner_checks.rpt"))
+
+    wiring = read_wiring(os.path.join(reports, "6_wiring.rpt"))
 
     # The router's count and its report must agree
     drc = count_drc(os.path.join(reports, "5_route_drc.rpt"))
@@ -435,6 +454,8 @@ def summarize(name, folder, sdc_clocks):
         failures.append("drc")
     if routing["unrouted_nets"] or routing["design_is_routed"] != 1:
         failures.append("unrouted")
+    if wiring:
+        failures.append("wiring")
 
     fields = [
         name,
@@ -454,7 +475,7 @@ def summarize(name, folder, sdc_clocks):
     fields.append(f"unconstrained {constraints['check_setup']}"
                   + "".join(f" {corner} {constraints[('setup', corner)]}"
                             f"/{constraints[('hold', corner)]}" for corner in CORNERS))
-    fields += [f"drc {drc}", f"unrouted {routing['unrouted_nets']}",
+    fields += [f"drc {drc}", f"unrouted {routing['unrouted_nets']}", f"wiring {wiring}",
                f"equivalence exit {eq_exit}"
                + (f" after reset {eq_reset}" if eq_reset else "")
                + (" x as any value" if eq_x_any else "")
