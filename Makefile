@@ -390,13 +390,13 @@ PNR_FLOW_KEEP    = -o $(PNR_FLOW_RESULTS)/1_2_yosys.v -o $(PNR_FLOW_RESULTS)/1_2
 
 # A block may name a script of its own to run after clock tree synthesis
 # (NAME_PNR_POST_CTS) and set flow variables of its own (NAME_PNR_VARS, as
-# NAME=VALUE words). Both join its checksum, as do the scripts that its
-# variables name, a parent's settings and the abstract views of its hard
-# blocks. A change to this file reruns the comparison, which leaves a layout
+# NAME=VALUE words). Both join its checksum, as do the report hooks (the
+# wiring check among them), the scripts that its variables name, a parent's
+# settings and the abstract views of its hard blocks. A change to this file reruns the comparison, which leaves a layout
 # with unchanged inputs standing.
-$(BUILD)/pnr/%/flow.rpt: $(BUILD)/pnr/%/synth/netlist.v $(PNR_CONFIG) $(PNR_HOOKS) $(SYNTH_SDC) \
-                         $$($$*_PNR_POST_CTS) $$(call pnr_config,$$*) Makefile
-	@inputs="$$(tail -n +2 $< | cat - $(PNR_CONFIG) $(PNR_HOOKS) $(SYNTH_SDC) | cksum) $(strip \
+$(BUILD)/pnr/%/flow.rpt: $(BUILD)/pnr/%/synth/netlist.v $(PNR_CONFIG) $(PNR_HOOKS) $(PNR_WIRING_HOOK) \
+                         $(SYNTH_SDC) $$($$*_PNR_POST_CTS) $$(call pnr_config,$$*) Makefile
+	@inputs="$$(tail -n +2 $< | cat - $(PNR_CONFIG) $(PNR_HOOKS) $(PNR_WIRING_HOOK) $(SYNTH_SDC) | cksum) $(strip \
 	  $($*_PNR_UTIL) $($*_PNR_VARS) $(if $($*_PNR_POST_CTS),$$(cksum < $($*_PNR_POST_CTS))) \
 	  $(foreach script,$(filter %.tcl,$(subst =, ,$($*_PNR_VARS))),$$(cksum < $(script))) \
 	  $(if $(filter-out $(PNR_CONFIG),$(call pnr_config,$*)),$$(cat $(call pnr_config,$*) \
