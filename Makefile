@@ -338,9 +338,14 @@ channel_PNR_EQ_UNSET := paired
 channel_PNR_EQ_STAGES := yes
 $(BUILD)/pnr/channel/synth/runtime.rpt: SYNTH_KEEP_REGISTERS = yes
 
-PNR_RESULTS := $(foreach block,$(PNR_BLOCKS),$(BUILD)/pnr/$(block)/flow.rpt \
+# The summary takes the hard blocks of every listed block as well, each once
+# and ahead of its parent, so that a parent laid out alone shows them too
+pnr_with_hard = $(foreach block,$(1),$(call pnr_with_hard,$($(block)_PNR_HARD)) $(block))
+pnr_unique    = $(if $(1),$(firstword $(1)) $(call pnr_unique,$(filter-out $(firstword $(1)),$(1))))
+PNR_SUMMARY := $(strip $(call pnr_unique,$(call pnr_with_hard,$(PNR_BLOCKS))))
+PNR_RESULTS := $(foreach block,$(PNR_SUMMARY),$(BUILD)/pnr/$(block)/flow.rpt \
                  $(BUILD)/pnr/$(block)/eq/result.rpt)
-PNR_LIST    := $(foreach block,$(PNR_BLOCKS),$(block)=$(BUILD)/pnr/$(block))
+PNR_LIST    := $(foreach block,$(PNR_SUMMARY),$(block)=$(BUILD)/pnr/$(block))
 
 # Hard blocks: a block that a parent places whole keeps its power grid below
 # M6, and its abstract views (LEF and a Liberty model per corner) are written
