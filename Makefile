@@ -355,6 +355,7 @@ pnr_config      = $(if $($(1)_PNR_HARD),syn/pnr/parent.mk,$(if $(filter $(1),$(P
 pnr_results     = $(abspath $(BUILD)/pnr/$(1)/flow/results/asap7/$($(1)_PNR_TOP)/base)
 pnr_hard_stems  = $(foreach block,$($(1)_PNR_HARD),$(call pnr_results,$(block))/$($(block)_PNR_TOP))
 pnr_hard_tops   = $(sort $(foreach block,$($(1)_PNR_HARD),$($(block)_PNR_TOP)))
+pnr_var_scripts = $(filter %.tcl,$(subst =, ,$($(1)_PNR_VARS)))
 
 .PHONY: pnr
 .PRECIOUS: $(BUILD)/pnr/%/synth/netlist.v $(BUILD)/pnr/%/synth/runtime.rpt $(BUILD)/pnr/%/abstract.rpt
@@ -397,13 +398,17 @@ PNR_FLOW_KEEP    = -o $(PNR_FLOW_RESULTS)/1_2_yosys.v -o $(PNR_FLOW_RESULTS)/1_2
 # (NAME_PNR_POST_CTS) and set flow variables of its own (NAME_PNR_VARS, as
 # NAME=VALUE words). Both join its checksum, as do the report hooks (the
 # wiring check among them), the scripts that its variables name, a parent's
-# settings and the abstract views of its hard blocks. A change to this file reruns the comparison, which leaves a layout
-# with unchanged inputs standing.
+# settings and the abstract views of its hard blocks. Each is also a
+# prerequisite, with a hard block's abstract.rpt standing for its views. A
+# change to this file reruns the comparison, which leaves a layout with
+# unchanged inputs standing.
 $(BUILD)/pnr/%/flow.rpt: $(BUILD)/pnr/%/synth/netlist.v $(PNR_CONFIG) $(PNR_HOOKS) $(PNR_WIRING_HOOK) \
-                         $(SYNTH_SDC) $$($$*_PNR_POST_CTS) $$(call pnr_config,$$*) Makefile
+                         $(SYNTH_SDC) $$($$*_PNR_POST_CTS) $$(call pnr_config,$$*) Makefile \
+                         $$(call pnr_var_scripts,$$*) \
+                         $$(foreach block,$$($$*_PNR_HARD),$(BUILD)/pnr/$$(block)/abstract.rpt)
 	@inputs="$$(tail -n +2 $< | cat - $(PNR_CONFIG) $(PNR_HOOKS) $(PNR_WIRING_HOOK) $(SYNTH_SDC) | cksum) $(strip \
 	  $($*_PNR_UTIL) $($*_PNR_VARS) $(if $($*_PNR_POST_CTS),$$(cksum < $($*_PNR_POST_CTS))) \
-	  $(foreach script,$(filter %.tcl,$(subst =, ,$($*_PNR_VARS))),$$(cksum < $(script))) \
+	  $(foreach script,$(call pnr_var_scripts,$*),$$(cksum < $(script))) \
 	  $(if $(filter-out $(PNR_CONFIG),$(call pnr_config,$*)),$$(cat $(call pnr_config,$*) \
 	    $(foreach stem,$(call pnr_hard_stems,$*),$(stem).lef $(stem)_WC.lib $(stem)_BC.lib) | cksum)))"; \
 	if [ "$$inputs" = "$$(cat $(@D)/flow/inputs.sum 2>/dev/null)" ]; then \
