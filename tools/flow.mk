@@ -2,6 +2,9 @@
 # flow.mk : commands of the team's simulator and synthesis tools
 # ============================================================================
 
+# This file, a prerequisite of what its commands build
+FLOW_MK := $(lastword $(MAKEFILE_LIST))
+
 # ============================================================================
 # Simulation
 # ============================================================================
@@ -123,10 +126,11 @@ pnr_flow_cmd = $(MAKE) -f $(FLOW_HOME)/Makefile \
 # compares both designs after the reset, with each register that the reset
 # leaves unset powering up equal to its partner in the other design. HINTS
 # is the folder of stages from the block's synthesis.
+BLOCK_EQUIV_SCRIPT := tools/block_eqcheck.sh
 block_equiv_cmd = SYNTH_LIBS='$(SYNTH_LIBS)' EQCHECK_RESET='$(6)' EQCHECK_X='$(7)' \
                   EQCHECK_BOXES='$(strip $(8))' EQCHECK_UNSET='$(strip $(9))' \
                   EQCHECK_HINTS='$(strip $(10))' \
-                  tools/block_eqcheck.sh $(1) $(2) $(3) $(4) $(5)
+                  $(BLOCK_EQUIV_SCRIPT) $(1) $(2) $(3) $(4) $(5)
 
 # $(call pnr_report_cmd,NAME=FOLDER..,OUTPUT): the clocks of every block are
 # held against those of SYNTH_SDC
