@@ -450,8 +450,10 @@ $(BUILD)/pnr/%/abstract.rpt: $(BUILD)/pnr/%/flow.rpt
 	  rm -f $@; echo "abstract $*: failed (log: $(@D)/abstract.log)"; exit 1; \
 	fi
 
-# The routed netlist against the RTL of the same block
-$(BUILD)/pnr/%/eq/result.rpt: $(BUILD)/pnr/%/flow.rpt Makefile
+# The routed netlist against the RTL of the same block, whose reference is
+# written again from the RTL
+$(BUILD)/pnr/%/eq/result.rpt: $(BUILD)/pnr/%/flow.rpt $(SYNTH_SOURCES) $(BLOCK_EQUIV_SCRIPT) \
+                              $(FLOW_MK) Makefile
 	@if $(call block_equiv_cmd,$(@D),$(BUILD)/pnr/$*/flow/results/asap7/$($*_PNR_TOP)/base/6_final.v,$(RTL_F),$($*_PNR_TOP),$($*_PNR_PARAMS),$($*_PNR_EQ_RESET),$($*_PNR_EQ_X),$(call pnr_hard_tops,$*),$($*_PNR_EQ_UNSET),$(if $($*_PNR_EQ_STAGES),$(BUILD)/pnr/$*/synth/stages)); then \
 	  echo "equivalence $*: $$(head -1 $@)"; \
 	else \
