@@ -338,9 +338,14 @@ channel_PNR_EQ_UNSET := paired
 channel_PNR_EQ_STAGES := yes
 $(BUILD)/pnr/channel/synth/runtime.rpt: SYNTH_KEEP_REGISTERS = yes
 
-PNR_RESULTS := $(foreach block,$(PNR_BLOCKS),$(BUILD)/pnr/$(block)/flow.rpt \
+# The summary takes the hard blocks of every listed block as well, each once
+# and ahead of its parent, so that a parent laid out alone shows them too
+pnr_with_hard = $(foreach block,$(1),$(call pnr_with_hard,$($(block)_PNR_HARD)) $(block))
+pnr_unique    = $(if $(1),$(firstword $(1)) $(call pnr_unique,$(filter-out $(firstword $(1)),$(1))))
+PNR_SUMMARY := $(strip $(call pnr_unique,$(call pnr_with_hard,$(PNR_BLOCKS))))
+PNR_RESULTS := $(foreach block,$(PNR_SUMMARY),$(BUILD)/pnr/$(block)/flow.rpt \
                  $(BUILD)/pnr/$(block)/eq/result.rpt)
-PNR_LIST    := $(foreach block,$(PNR_BLOCKS),$(block)=$(BUILD)/pnr/$(block))
+PNR_LIST    := $(foreach block,$(PNR_SUMMARY),$(block)=$(BUILD)/pnr/$(block))
 
 # Hard blocks: a block that a parent places whole keeps its power grid below
 # M6, and its abstract views (LEF and a Liberty model per corner) are written
@@ -350,6 +355,7 @@ pnr_config      = $(if $($(1)_PNR_HARD),syn/pnr/parent.mk,$(if $(filter $(1),$(P
 pnr_results     = $(abspath $(BUILD)/pnr/$(1)/flow/results/asap7/$($(1)_PNR_TOP)/base)
 pnr_hard_stems  = $(foreach block,$($(1)_PNR_HARD),$(call pnr_results,$(block))/$($(block)_PNR_TOP))
 pnr_hard_tops   = $(sort $(foreach block,$($(1)_PNR_HARD),$($(block)_PNR_TOP)))
+pnr_var_scripts = $(filter %.tcl,$(subst =, ,$($(1)_PNR_VARS)))
 
 .PHONY: pnr
 .PRECIOUS: $(BUILD)/pnr/%/synth/netlist.v $(BUILD)/pnr/%/synth/runtime.rpt $(BUILD)/pnr/%/abstract.rpt
@@ -390,15 +396,19 @@ PNR_FLOW_KEEP    = -o $(PNR_FLOW_RESULTS)/1_2_yosys.v -o $(PNR_FLOW_RESULTS)/1_2
 
 # A block may name a script of its own to run after clock tree synthesis
 # (NAME_PNR_POST_CTS) and set flow variables of its own (NAME_PNR_VARS, as
-# NAME=VALUE words). Both join its checksum, as do the scripts that its
-# variables name, a parent's settings and the abstract views of its hard
-# blocks. A change to this file reruns the comparison, which leaves a layout
-# with unchanged inputs standing.
-$(BUILD)/pnr/%/flow.rpt: $(BUILD)/pnr/%/synth/netlist.v $(PNR_CONFIG) $(PNR_HOOKS) $(SYNTH_SDC) \
-                         $$($$*_PNR_POST_CTS) $$(call pnr_config,$$*) Makefile
-	@inputs="$$(tail -n +2 $< | cat - $(PNR_CONFIG) $(PNR_HOOKS) $(SYNTH_SDC) | cksum) $(strip \
+# NAME=VALUE words). Both join its checksum, as do the report hooks (the
+# wiring check among them), the scripts that its variables name, a parent's
+# settings and the abstract views of its hard blocks. Each is also a
+# prerequisite, with a hard block's abstract.rpt standing for its views. A
+# change to this file reruns the comparison, which leaves a layout with
+# unchanged inputs standing.
+$(BUILD)/pnr/%/flow.rpt: $(BUILD)/pnr/%/synth/netlist.v $(PNR_CONFIG) $(PNR_HOOKS) $(PNR_WIRING_HOOK) \
+                         $(SYNTH_SDC) $$($$*_PNR_POST_CTS) $$(call pnr_config,$$*) Makefile \
+                         $$(call pnr_var_scripts,$$*) \
+                         $$(foreach block,$$($$*_PNR_HARD),$(BUILD)/pnr/$$(block)/abstract.rpt)
+	@inputs="$$(tail -n +2 $< | cat - $(PNR_CONFIG) $(PNR_HOOKS) $(PNR_WIRING_HOOK) $(SYNTH_SDC) | cksum) $(strip \
 	  $($*_PNR_UTIL) $($*_PNR_VARS) $(if $($*_PNR_POST_CTS),$$(cksum < $($*_PNR_POST_CTS))) \
-	  $(foreach script,$(filter %.tcl,$(subst =, ,$($*_PNR_VARS))),$$(cksum < $(script))) \
+	  $(foreach script,$(call pnr_var_scripts,$*),$$(cksum < $(script))) \
 	  $(if $(filter-out $(PNR_CONFIG),$(call pnr_config,$*)),$$(cat $(call pnr_config,$*) \
 	    $(foreach stem,$(call pnr_hard_stems,$*),$(stem).lef $(stem)_WC.lib $(stem)_BC.lib) | cksum)))"; \
 	if [ "$$inputs" = "$$(cat $(@D)/flow/inputs.sum 2>/dev/null)" ]; then \
@@ -440,8 +450,10 @@ $(BUILD)/pnr/%/abstract.rpt: $(BUILD)/pnr/%/flow.rpt
 	  rm -f $@; echo "abstract $*: failed (log: $(@D)/abstract.log)"; exit 1; \
 	fi
 
-# The routed netlist against the RTL of the same block
-$(BUILD)/pnr/%/eq/result.rpt: $(BUILD)/pnr/%/flow.rpt Makefile
+# The routed netlist against the RTL of the same block, whose reference is
+# written again from the RTL
+$(BUILD)/pnr/%/eq/result.rpt: $(BUILD)/pnr/%/flow.rpt $(SYNTH_SOURCES) $(BLOCK_EQUIV_SCRIPT) \
+                              $(FLOW_MK) Makefile
 	@if $(call block_equiv_cmd,$(@D),$(BUILD)/pnr/$*/flow/results/asap7/$($*_PNR_TOP)/base/6_final.v,$(RTL_F),$($*_PNR_TOP),$($*_PNR_PARAMS),$($*_PNR_EQ_RESET),$($*_PNR_EQ_X),$(call pnr_hard_tops,$*),$($*_PNR_EQ_UNSET),$(if $($*_PNR_EQ_STAGES),$(BUILD)/pnr/$*/synth/stages)); then \
 	  echo "equivalence $*: $$(head -1 $@)"; \
 	else \

@@ -2,6 +2,9 @@
 # flow.mk : commands of the team's simulator and synthesis tools
 # ============================================================================
 
+# This file, a prerequisite of what its commands build
+FLOW_MK := $(lastword $(MAKEFILE_LIST))
+
 # ============================================================================
 # Simulation
 # ============================================================================
@@ -105,12 +108,16 @@ synth_units_report_cmd = python3 tools/synth_units_report.py $(1) --output $(2)
 PNR_EXE   ?= $(shell command -v laypnr)
 PNR_CORES ?= 3
 
+# The router's own check of the routed wiring, run before the final report
+PNR_WIRING_HOOK := tools/pnr_wiring.tcl
+
 # $(call pnr_flow_cmd,WORK_HOME,CONFIG,TOP,NETLIST,UTILIZATION[,TARGET])
 pnr_flow_cmd = $(MAKE) -f $(FLOW_HOME)/Makefile \
                  DESIGN_CONFIG=$(abspath $(2)) WORK_HOME=$(abspath $(1)) \
                  DESIGN_NAME=$(3) BLOCK_NETLIST=$(abspath $(4)) \
                  BLOCK_UTILIZATION=$(5) \
-                 OPENROAD_EXE=$(PNR_EXE) NUM_CORES=$(PNR_CORES) $(or $(6),finish)
+                 OPENROAD_EXE=$(PNR_EXE) NUM_CORES=$(PNR_CORES) \
+                 PRE_FINAL_REPORT_TCL=$(abspath $(PNR_WIRING_HOOK)) $(or $(6),finish)
 
 # $(call block_equiv_cmd,OUT_DIR,NETLIST,FILELIST,TOP,PARAMS[,RESET[,X[,BOXES[,UNSET[,HINTS]]]]]):
 # RESET names an active-low reset, and the designs are compared after it.
@@ -119,10 +126,12 @@ pnr_flow_cmd = $(MAKE) -f $(FLOW_HOME)/Makefile \
 # compares both designs after the reset, with each register that the reset
 # leaves unset powering up equal to its partner in the other design. HINTS
 # is the folder of stages from the block's synthesis.
+BLOCK_EQUIV_SCRIPT := tools/block_eqcheck.sh
 block_equiv_cmd = SYNTH_LIBS='$(SYNTH_LIBS)' EQCHECK_RESET='$(6)' EQCHECK_X='$(7)' \
                   EQCHECK_BOXES='$(strip $(8))' EQCHECK_UNSET='$(strip $(9))' \
                   EQCHECK_HINTS='$(strip $(10))' \
-                  tools/block_eqcheck.sh $(1) $(2) $(3) $(4) $(5)
+                  $(BLOCK_EQUIV_SCRIPT) $(1) $(2) $(3) $(4) $(5)
 
-# $(call pnr_report_cmd,NAME=FOLDER..,OUTPUT)
-pnr_report_cmd = python3 tools/pnr_report.py $(1) --output $(2)
+# $(call pnr_report_cmd,NAME=FOLDER..,OUTPUT): the clocks of every block are
+# held against those of SYNTH_SDC
+pnr_report_cmd = python3 tools/pnr_report.py $(1) --sdc $(SYNTH_SDC) --output $(2)
