@@ -215,19 +215,22 @@ $(BUILD)/synth/units_one_channel/unit_cells.rpt: $(SYNTH_SOURCES) tools/synth_un
 # host unit and the channel at the tested sizes are also laid out whole,
 # which covers the logic between their units.
 #
-# The pooling unit at one chunk (pool) is laid out around its stages, which
-# are placed whole from their own layouts as hard blocks (NAME_PNR_HARD). The
-# accumulator's slices are placed there directly, eight of them, so the
-# pooling unit's own layout also takes the accumulator's bias sum and bag
-# record. It thus lays out every cell between the stages: job geometry, pair
-# scheduler, step pipeline, chunk read and the release registers. The slices
-# abut in two facing rows, with its own cells in the channel between, the
-# row constants' stages beside the channel and the input and output stages
-# to their right (slice_row.tcl). Its channel is twice the stage's. Laid out
-# flat it has about 470,000 cells and ran out of memory in global placement,
-# and the accumulator laid out flat (some 479,000 cells) took hours. The top
-# level has no block, since at one channel it holds no logic of its own: its
-# one gate, the AND of the channels' init_done bits, takes a single bit.
+# The pooling unit at one chunk (pool) is laid out around its input stage,
+# its two row preparations and the accumulator's eight slices, which are
+# placed whole from their own layouts as hard blocks (NAME_PNR_HARD). Its
+# output stage, laid out alone as pool_out, is placed flat in it, because
+# as a hard block its pins on every edge drew the drain nets round it and
+# detailed routing did not close beside it. The pooling unit's own layout
+# also takes the accumulator's bias sum and bag record, so it lays out every
+# cell between the stages: job geometry, pair scheduler, step pipeline,
+# chunk read and the release registers. The slices abut in two facing rows,
+# with its own cells in the channel between, the row preparations beside the
+# channel and the input stage to their right (slice_row.tcl). Its channel is
+# twice the stage's. Laid out flat it has about 470,000 cells and ran out of
+# memory in global placement, and the accumulator laid out flat (some
+# 479,000 cells) took hours. The top level has no block, since at one
+# channel it holds no logic of its own: its one gate, the AND of the
+# channels' init_done bits, takes a single bit.
 PNR_CONFIG := syn/pnr/config.mk
 PNR_HOOKS  := syn/pnr/corner_report.tcl
 PNR_BLOCKS ?= rob ecc amap load sched cmdarb refresh latency frontend fetch outwr stats pool_prep \
@@ -306,8 +309,8 @@ POOL_SLICE_DIE  := 0 0 169.344 116.64
 POOL_SLICE_CORE := 2.16 2.16 167.184 114.48
 POOL_ACC_DIE    := 0 0 684.288 311.04
 POOL_ACC_CORE   := 3.456 4.32 680.832 306.72
-POOL_DIE        := 0 0 964.224 380.16
-POOL_CORE       := 3.456 4.32 960.768 375.84
+POOL_DIE        := 0 0 990.144 406.08
+POOL_CORE       := 3.456 4.32 986.688 401.76
 pool_acc_slice_PNR_TOP    := evn_pool_acc_slice
 pool_acc_slice_PNR_PARAMS := MAX_CHUNKS=1 LANES=16
 pool_acc_slice_PNR_VARS   := SETUP_SLACK_MARGIN=30 PLACE_DENSITY=0.50 CORE_UTILIZATION= \
@@ -322,7 +325,7 @@ pool_acc_PNR_POST_CTS     := syn/pnr/hold_repair_pool.tcl
 pool_out_PNR_TOP   := evn_pool_out
 pool_PNR_TOP       := evn_pool
 pool_PNR_PARAMS    := DIM_LIMIT=128
-pool_PNR_HARD      := pool_in pool_prep pool_acc_slice pool_out
+pool_PNR_HARD      := pool_in pool_prep pool_acc_slice
 pool_PNR_VARS      := CORE_UTILIZATION= DIE_AREA='$(POOL_DIE)' CORE_AREA='$(POOL_CORE)' \
                       MACRO_PLACEMENT_TCL=$(abspath syn/pnr/slice_row.tcl) CTS_ARGS='$(POOL_CTS_ARGS)'
 pool_PNR_POST_CTS  := syn/pnr/hold_repair_pool.tcl

@@ -154,11 +154,10 @@ module evn_pool_out
   // Output FIFO
   // ==========================================================================
   // The head is held in its own register, so that o_vec and o_vec_valid leave
-  // this stage from flops. A parent that places the stage whole reaches its
-  // clock pin late in its tree, and the read select of the FIFO left too
-  // little of the output budget after it. A beat pushed while the rest of the
-  // FIFO is empty and the head is free or popped goes straight to the head,
-  // so the queue keeps the timing of a plain FIFO of OUT_DEPTH entries.
+  // this stage from flops and the pooling unit's vector port keeps its output
+  // budget for the wires beyond it. A beat pushed while the rest of the FIFO
+  // is empty and the head is free or popped goes straight to the head, so the
+  // queue keeps the timing of a plain FIFO of OUT_DEPTH entries.
   vec_beat_t                 out_beat;
   logic                      out_full;
   logic                      out_push;

@@ -2,7 +2,7 @@
 # hold_repair_pool.tcl : hold repair of the pooling parents after the tree
 # ============================================================================
 # Runs after clock tree synthesis and the flow's own repair. Each of the
-# pooling parents' 2,000 or so input bits reaches a register some 600 ps
+# pooling parents' thousand or more input bits reaches a register some 600 ps
 # down the clock tree, against the 50 ps minimum of the port budget, and its
 # chain of hold buffers outgrows the repair's largest allowance of one
 # buffer per cell. The repair is therefore run up to three times, each

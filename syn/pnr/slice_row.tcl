@@ -6,14 +6,17 @@
 # their pins face down. The parent's own cells take the channel between the
 # rows, where each net of the row constants reaches every slice within half
 # the span of one long row. The input stage stands in the top right-hand
-# corner, the output stage in the bottom one, and other hard blocks in a
-# column beside the slices, level with the channel. Every block origin lies
-# on a step of 1.728 um across and 4.32 um up from the die's corner, which
-# every routing track and cell row repeats, so each block's pins stay on the
-# parent's tracks.
+# corner, an output stage placed whole in the bottom one, and other hard
+# blocks in a column beside the slices, level with the channel. The input
+# stage keeps a margin from the core's top and right-hand edges, because its
+# pins lie on all four sides and the wires from its top and right-hand pins
+# must pass round it. Every block origin lies on a step of 1.728 um across and
+# 4.32 um up from the die's corner, which every routing track and cell row
+# repeats, so each block's pins stay on the parent's tracks.
 set step_x 1.728
 set step_y 4.32
 set gap    17.28
+set margin 25.92
 
 proc snap_up {value step} {
   return [expr {ceil($value / $step - 1e-6) * $step}]
@@ -103,15 +106,16 @@ foreach inst [list $in_stage $out_stage] {
     set right_w [expr {max($right_w, [width_of $inst])}]
   }
 }
-set right_x [snap_down [expr {$core_ux - $right_w}] $step_x]
+set right_x [snap_down [expr {$core_ux - $margin - $right_w}] $step_x]
 if {$in_stage ne ""} {
-  place_block $in_stage $right_x [snap_down [expr {$core_uy - [height_of $in_stage]}] $step_y] R0
+  place_block $in_stage $right_x \
+    [snap_down [expr {$core_uy - $margin - [height_of $in_stage]}] $step_y] R0
 }
 if {$out_stage ne ""} {
   place_block $out_stage $right_x $y0 R0
 }
 if {$in_stage ne "" && $out_stage ne ""} {
-  if {$core_uy - [height_of $in_stage] < $y0 + [height_of $out_stage] + $step_y} {
+  if {$core_uy - $margin - [height_of $in_stage] < $y0 + [height_of $out_stage] + $step_y} {
     error "input and output stages overlap at the right of the core"
   }
 }
