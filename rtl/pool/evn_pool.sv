@@ -231,7 +231,8 @@ module evn_pool
   // ==========================================================================
   // Row preparation
   // ==========================================================================
-  prep_t [PIPES-1:0] prep;
+  logic  [PIPES-1:0][WINDOW_W-1:0] unit;
+  prep_t [PIPES-1:0]               prep;
 
   // The preparation registers the row header itself, so it takes the step
   // one stage early and its products stay clear of its input wiring.
@@ -241,6 +242,7 @@ module evn_pool
         .i_scale (step.row[p].scale),
         .i_bias  (step.row[p].bias),
         .i_weight(step.row[p].weight),
+        .o_unit  (unit[p]),
         .o_prep  (prep[p])
     );
   end
@@ -308,6 +310,7 @@ module evn_pool
       .i_beats     (step_4_r.geom.beats),
       .i_present   (step_4_r.present),
       .i_q         (nibble_4_r),
+      .i_unit      (unit),
       .i_prep      (prep),
       .o_bag_valid (bag_valid),
       .o_bag       (bag),

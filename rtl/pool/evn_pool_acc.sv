@@ -23,6 +23,7 @@ module evn_pool_acc
     input  logic  [              BEATS_W:0]                                i_beats,
     input  logic  [              PIPES-1:0]                                i_present,
     input  logic  [              PIPES-1:0][CHUNK_ELEMS-1:0][NIBBLE_W-1:0] i_q,
+    input  logic  [              PIPES-1:0][   WINDOW_W-1:0]               i_unit,
     input  prep_t [              PIPES-1:0]                                i_prep,
     output logic                                                           o_bag_valid,
     output bag_t                                                           o_bag,
@@ -47,7 +48,6 @@ module evn_pool_acc
 
   always_comb begin
     for (int p = 0; p < PIPES; p++) begin
-      lane_prep[p].unit    = i_prep[p].unit;
       lane_prep[p].segment = i_prep[p].segment;
       lane_prep[p].a_inf   = i_prep[p].a_inf;
       lane_prep[p].a_neg   = i_prep[p].a_neg;
@@ -78,6 +78,7 @@ module evn_pool_acc
         .i_chunks    (i_chunks),
         .i_present   (i_present),
         .i_q         (q),
+        .i_unit      (i_unit),
         .i_prep      (lane_prep),
         .i_drain_beat(i_drain_beat),
         .i_drain_pop (i_drain_pop),

@@ -10,19 +10,20 @@ module evn_pool_acc_slice
     localparam int BEAT_LANES = LANES / CHUNK_BEATS,
     localparam int BEAT_SEL_W = $clog2(CHUNK_BEATS)
 ) (
-    input  logic                                                 i_clk,
-    input  logic                                                 i_rst_n,
-    input  logic                                                 i_step,
-    input  logic                                                 i_rotate,
-    input  logic                                                 i_close,
-    input  logic                                                 i_keep,
-    input  logic       [  CHUNKS_W-1:0]                          i_chunks,
-    input  logic       [     PIPES-1:0]                          i_present,
-    input  logic       [     PIPES-1:0][LANES-1:0][NIBBLE_W-1:0] i_q,
-    input  lane_prep_t [     PIPES-1:0]                          i_prep,
-    input  logic       [BEAT_SEL_W-1:0]                          i_drain_beat,
-    input  logic                                                 i_drain_pop,
-    output acc_t       [BEAT_LANES-1:0]                          o_drain
+    input  logic                                                    i_clk,
+    input  logic                                                    i_rst_n,
+    input  logic                                                    i_step,
+    input  logic                                                    i_rotate,
+    input  logic                                                    i_close,
+    input  logic                                                    i_keep,
+    input  logic       [  CHUNKS_W-1:0]                             i_chunks,
+    input  logic       [     PIPES-1:0]                             i_present,
+    input  logic       [     PIPES-1:0][   LANES-1:0][NIBBLE_W-1:0] i_q,
+    input  logic       [     PIPES-1:0][WINDOW_W-1:0]               i_unit,
+    input  lane_prep_t [     PIPES-1:0]                             i_prep,
+    input  logic       [BEAT_SEL_W-1:0]                             i_drain_beat,
+    input  logic                                                    i_drain_pop,
+    output acc_t       [BEAT_LANES-1:0]                             o_drain
 );
 
   localparam int DRAIN_DEPTH = MAX_CHUNKS;
@@ -49,13 +50,14 @@ module evn_pool_acc_slice
   // Every input is registered here, the row constants and the drain controls
   // included. Each slice thus keeps its own copy of the row constants, and the
   // nets from the stage's ports end at one flop per slice instead of at every
-  // lane's select.
-  control_t                                             ctrl_in_r;
-  logic       [     PIPES-1:0]                          present_r;
-  logic       [     PIPES-1:0][LANES-1:0][NIBBLE_W-1:0] q_r;
-  lane_prep_t [     PIPES-1:0]                          prep_r;
-  logic       [BEAT_SEL_W-1:0]                          drain_beat_r;
-  logic                                                 drain_pop_r;
+  // lane's select. The unit arrives a cycle ahead of the rest of its row.
+  control_t                                                ctrl_in_r;
+  logic       [     PIPES-1:0]                             present_r;
+  logic       [     PIPES-1:0][   LANES-1:0][NIBBLE_W-1:0] q_r;
+  logic       [     PIPES-1:0][WINDOW_W-1:0]               unit_r;
+  lane_prep_t [     PIPES-1:0]                             prep_r;
+  logic       [BEAT_SEL_W-1:0]                             drain_beat_r;
+  logic                                                    drain_pop_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -74,6 +76,7 @@ module evn_pool_acc_slice
     ctrl_in_r.chunks <= i_chunks;
     present_r        <= i_present;
     q_r              <= i_q;
+    unit_r           <= i_unit;
     prep_r           <= i_prep;
     drain_beat_r     <= i_drain_beat;
   end
@@ -84,38 +87,44 @@ module evn_pool_acc_slice
   // The sixteen windows a nibble selects are formed here from the unit, the
   // window of nibble value 1, modulo 2^WINDOW_W. The unit is the exact product
   // a aligned by a shift, and the multiples of a fit in MULT_W bits, so each
-  // multiple equals the aligned exact multiple. The even ones are shifts of
-  // the odd ones.
-  logic [PIPES-1:0][MULTIPLES-1:0][WINDOW_W-1:0] multiple;
+  // multiple equals the aligned exact multiple. The odd ones are registered
+  // in step with the row's nibbles, and the even ones are shifts of them.
+  logic [PIPES-1:0][MULTIPLES/2-1:0][WINDOW_W-1:0] odd_r;
+  logic [PIPES-1:0][  MULTIPLES-1:0][WINDOW_W-1:0] multiple;
+
+  always_ff @(posedge i_clk) begin
+    for (int p = 0; p < PIPES; p++) begin
+      logic [WINDOW_W-1:0] a1;
+      a1 = unit_r[p];
+      odd_r[p][0] <= a1;
+      odd_r[p][1] <= a1 + (a1 << 1);
+      odd_r[p][2] <= a1 + (a1 << 2);
+      odd_r[p][3] <= (a1 << 3) - a1;
+      odd_r[p][4] <= (a1 << 3) + a1;
+      odd_r[p][5] <= (a1 << 3) + (a1 << 1) + a1;
+      odd_r[p][6] <= (a1 << 3) + (a1 << 2) + a1;
+      odd_r[p][7] <= (a1 << 4) - a1;
+    end
+  end
 
   always_comb begin
     for (int p = 0; p < PIPES; p++) begin
-      logic [WINDOW_W-1:0] a1;
-      logic [WINDOW_W-1:0] a3;
-      logic [WINDOW_W-1:0] a5;
-      logic [WINDOW_W-1:0] a7;
-      logic [WINDOW_W-1:0] a9;
-      a1 = prep_r[p].unit;
-      a3 = a1 + (a1 << 1);
-      a5 = a1 + (a1 << 2);
-      a7 = (a1 << 3) - a1;
-      a9 = (a1 << 3) + a1;
-      multiple[p][0] = '0;
-      multiple[p][1] = a1;
-      multiple[p][2] = a1 << 1;
-      multiple[p][3] = a3;
-      multiple[p][4] = a1 << 2;
-      multiple[p][5] = a5;
-      multiple[p][6] = a3 << 1;
-      multiple[p][7] = a7;
-      multiple[p][8] = a1 << 3;
-      multiple[p][9] = a9;
-      multiple[p][10] = a5 << 1;
-      multiple[p][11] = (a1 << 3) + (a1 << 1) + a1;
-      multiple[p][12] = a3 << 2;
-      multiple[p][13] = (a1 << 3) + (a1 << 2) + a1;
-      multiple[p][14] = a7 << 1;
-      multiple[p][15] = (a1 << 4) - a1;
+      multiple[p][0]  = '0;
+      multiple[p][1]  = odd_r[p][0];
+      multiple[p][2]  = odd_r[p][0] << 1;
+      multiple[p][3]  = odd_r[p][1];
+      multiple[p][4]  = odd_r[p][0] << 2;
+      multiple[p][5]  = odd_r[p][2];
+      multiple[p][6]  = odd_r[p][1] << 1;
+      multiple[p][7]  = odd_r[p][3];
+      multiple[p][8]  = odd_r[p][0] << 3;
+      multiple[p][9]  = odd_r[p][4];
+      multiple[p][10] = odd_r[p][2] << 1;
+      multiple[p][11] = odd_r[p][5];
+      multiple[p][12] = odd_r[p][1] << 2;
+      multiple[p][13] = odd_r[p][6];
+      multiple[p][14] = odd_r[p][3] << 1;
+      multiple[p][15] = odd_r[p][7];
     end
   end
 

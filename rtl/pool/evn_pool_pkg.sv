@@ -85,29 +85,23 @@ package evn_pool_pkg;
   // ==========================================================================
   // Row constants after preparation
   // ==========================================================================
-  // The unit is the row's product a, aligned within its two segments: the
-  // window of nibble value 1. Each accumulator slice forms the other fifteen
-  // multiples from it, modulo 2^WINDOW_W, which equals aligning each exact
-  // multiple of a.
   typedef struct packed {
-    logic [WINDOW_W-1:0] unit;
-    logic [1:0]          segment;
-    logic                a_inf;
-    logic                a_neg;
-    logic                row_nan;
-    logic                c_inf;
-    logic                c_neg;
-    logic [ACC_W-1:0]    bias_term;
+    logic [1:0]       segment;
+    logic             a_inf;
+    logic             a_neg;
+    logic             row_nan;
+    logic             c_inf;
+    logic             c_neg;
+    logic [ACC_W-1:0] bias_term;
   } prep_t;
 
   // ==========================================================================
   // Row constants seen by the element lanes
   // ==========================================================================
   typedef struct packed {
-    logic [WINDOW_W-1:0] unit;
-    logic [1:0]          segment;
-    logic                a_inf;
-    logic                a_neg;
+    logic [1:0] segment;
+    logic       a_inf;
+    logic       a_neg;
   } lane_prep_t;
 
   // ==========================================================================

@@ -6,11 +6,12 @@ module evn_pool_prep
   import evn_pkg::*;
   import evn_pool_pkg::*;
 (
-    input  logic               i_clk,
-    input  logic  [FP16_W-1:0] i_scale,
-    input  logic  [FP16_W-1:0] i_bias,
-    input  logic  [FP16_W-1:0] i_weight,
-    output prep_t              o_prep
+    input  logic                 i_clk,
+    input  logic  [  FP16_W-1:0] i_scale,
+    input  logic  [  FP16_W-1:0] i_bias,
+    input  logic  [  FP16_W-1:0] i_weight,
+    output logic  [WINDOW_W-1:0] o_unit,
+    output prep_t                o_prep
 );
 
   localparam int EXP_W = 5;
@@ -80,38 +81,42 @@ module evn_pool_prep
   end
 
   // ==========================================================================
-  // Stage 2: signed product, alignment split and bias term
+  // Stage 2: the unit, alignment split and bias term
   // ==========================================================================
-  logic signed [MULT_W-1:0] a_s3_r;
-  logic        [       4:0] offset_s3_r;
-  logic        [       1:0] segment_s3_r;
-  logic                     a_inf_s3_r;
-  logic                     a_neg_s3_r;
-  logic                     row_nan_s3_r;
-  logic                     c_inf_s3_r;
-  logic                     c_neg_s3_r;
-  logic        [ ACC_W-1:0] bias_s3_r;
+  // The unit is a aligned within its two segments, the window of nibble value
+  // 1. It leaves here, a cycle ahead of the other row constants, because each
+  // accumulator slice registers the multiples it forms from the unit before
+  // they meet the row's nibbles. Only the unit fans out to the slices, so the
+  // row constants carry one window per pipe instead of sixteen.
+  logic [      1:0] segment_s3_r;
+  logic             a_inf_s3_r;
+  logic             a_neg_s3_r;
+  logic             row_nan_s3_r;
+  logic             c_inf_s3_r;
+  logic             c_neg_s3_r;
+  logic [ACC_W-1:0] bias_s3_r;
 
   always_ff @(posedge i_clk) begin
     logic signed [MULT_W-1:0] a;
+    logic        [       4:0] offset;
     logic signed [ ACC_W-1:0] c;
 
     a = '0;
     if (!a_s2_r.infinite && !a_s2_r.nan) begin
       a = a_s2_r.neg ? -MULT_W'(a_s2_r.prod) : MULT_W'(a_s2_r.prod);
     end
-    a_s3_r <= a;
 
     if (a_s2_r.shift >= SHIFT_W'(2 * SEG_W)) begin
       segment_s3_r <= 2'd2;
-      offset_s3_r  <= 5'(a_s2_r.shift - SHIFT_W'(2 * SEG_W));
+      offset = 5'(a_s2_r.shift - SHIFT_W'(2 * SEG_W));
     end else if (a_s2_r.shift >= SHIFT_W'(SEG_W)) begin
       segment_s3_r <= 2'd1;
-      offset_s3_r  <= 5'(a_s2_r.shift - SHIFT_W'(SEG_W));
+      offset = 5'(a_s2_r.shift - SHIFT_W'(SEG_W));
     end else begin
       segment_s3_r <= 2'd0;
-      offset_s3_r  <= 5'(a_s2_r.shift);
+      offset = 5'(a_s2_r.shift);
     end
+    o_unit <= WINDOW_W'(a) << offset;
 
     c = '0;
     if (!c_s2_r.infinite && !c_s2_r.nan) begin
@@ -126,13 +131,9 @@ module evn_pool_prep
   end
 
   // ==========================================================================
-  // Stage 3: the unit, a aligned within two segments
+  // Stage 3: row constants
   // ==========================================================================
-  // Only the unit leaves this stage. Every accumulator slice forms the
-  // sixteen multiples from it, so the row constants that fan out to the
-  // slices carry one window per pipe instead of sixteen.
   always_ff @(posedge i_clk) begin
-    o_prep.unit      <= WINDOW_W'(a_s3_r) << offset_s3_r;
     o_prep.segment   <= segment_s3_r;
     o_prep.a_inf     <= a_inf_s3_r;
     o_prep.a_neg     <= a_neg_s3_r;
