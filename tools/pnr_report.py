@@ -81,6 +81,12 @@ def is_tool_banner(line):
     return line.startswith("generated-by: ") or line.startswith("wrote ")
 
 
+def is_end_filler(line):
+    """A blank, group, header, rule or banner line of a -format end report."""
+    return (not line.strip() or RE_GROUP.match(line) or RE_END_HEADER.match(line)
+            or RE_RULE.match(line) or RE_NO_PATHS.match(line) or is_tool_banner(line))
+
+
 # ============================================================================
 # Corner checks
 # ============================================================================
@@ -88,9 +94,7 @@ def parse_end_section(name, lines):
     """Endpoint rows of a -format end report: list of (endpoint, slack, violated)."""
     rows = []
     for line in lines:
-        if (not line.strip() or RE_GROUP.match(line) or RE_END_HEADER.match(line)
-                or RE_RULE.match(line) or RE_NO_PATHS.match(line)
-                or is_tool_banner(line)):
+        if is_end_filler(line):
             continue
         match = RE_END_ROW.match(line)
         if not match:
@@ -211,9 +215,7 @@ def parse_unconstrained_section(name, lines):
     """Endpoints of the unconstrained path group."""
     endpoints = []
     for line in lines:
-        if (not line.strip() or RE_GROUP.match(line) or RE_END_HEADER.match(line)
-                or RE_RULE.match(line) or RE_NO_PATHS.match(line)
-                or is_tool_banner(line)):
+        if is_end_filler(line):
             continue
         match = RE_UNCONSTRAINED_ROW.match(line)
         if not match:
